@@ -19,6 +19,9 @@ export SDC_FILE = $(KF_ROOT)/syn/constraint.sdc
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# Every unit is synthesized once in its own hierarchy and then flattened,
+# which takes the full-size run from most of an hour to minutes
+export SYNTH_HIERARCHICAL = 1
 export VERILOG_DEFINES = -D KF_MACROS
 export CORNERS = slow fast
 
@@ -51,6 +54,11 @@ export ADDITIONAL_SLOW_LIBS = $(foreach m,$(KF_SRAMS),$(SRAM_DIR)/lib/$(m)_slow_
 export ADDITIONAL_TYP_LIBS = $(foreach m,$(KF_SRAMS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
 export ADDITIONAL_FAST_LIBS = $(foreach m,$(KF_SRAMS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
 export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN ?= 20
 
 # Layout, used by make pnr
 export HOLD_SLACK_MARGIN = 0.2

@@ -10,26 +10,9 @@ ROOT = Path(__file__).resolve().parent.parent
 WORK = Path(os.environ.get("KF_SYNTH_DIR", ROOT / "build" / "synth"))
 REPORTS = WORK / "reports" / "ihp-sg13g2" / "kf_tm" / "base"
 CORNERS = ("slow", "fast")
-TOP = "kf_tm_top"
-MACRO_PREFIX = "RM_IHPSG13_"
-BUFFER_PREFIXES = ("sg13g2_buf_", "sg13g2_dlygate")
 PATHS_SHOWN = 15
 
-# Every line of the Yosys statistics must match one of these
-STAT_SKIP = [
-    re.compile(r"^\s*$"),
-    re.compile(r"^\d+(\.\d+)*\. Printing statistics\.$"),
-    re.compile(r"^\s*\+-+Local Count, excluding submodules\.$"),
-    re.compile(r"^\s*\|\s+\+-Local Area, excluding submodules\.$"),
-    re.compile(r"^\s*\|(\s+\|)?\s*$"),
-    re.compile(r"^\s*\d+\s+-\s+(wires|wire bits|public wires|public wire bits|ports|port bits|memories|memory bits|processes)$"),
-    re.compile(r"^\s*of which used for sequential elements: .*$"),
-]
-STAT_MODULE = re.compile(r"^=== (\S+) ===$")
-STAT_CELLS = re.compile(r"^\s*(\d+)\s+([0-9.eE+-]+)\s+cells$")
-STAT_CELL_TYPE = re.compile(r"^\s*(\d+)\s+([0-9.eE+-]+)\s+(\S+)$")
-STAT_AREA = re.compile(r"^\s*Chip area for module '\\?(\S+)': ([0-9.eE+-]+)$")
-
+DESIGN_LINE = re.compile(r"^instances (\d+) macros (\d+) area (\d+) macro_area (\d+)$")
 SLACK_LINE = re.compile(r"^corner (\w+) setup (-?\d+\.\d+) hold (-?\d+\.\d+)$")
 
 # Endpoint summary of report_checks -format end
@@ -56,40 +39,14 @@ def read(path):
     return path.read_text().splitlines()
 
 
-def parse_stat(path):
-    module = None
-    cells = None
-    area = None
-    macros = {}
-    buffers = 0
-    for number, line in enumerate(read(path), 1):
-        if any(pattern.match(line) for pattern in STAT_SKIP):
-            continue
-        match = STAT_MODULE.match(line)
-        if match:
-            module = match.group(1)
-            continue
-        match = STAT_CELLS.match(line)
-        if match:
-            if module == TOP:
-                cells = int(match.group(1))
-            continue
-        match = STAT_AREA.match(line)
-        if match:
-            if match.group(1) == TOP:
-                area = float(match.group(2))
-            continue
-        match = STAT_CELL_TYPE.match(line)
-        if match:
-            if module == TOP and match.group(3).startswith(MACRO_PREFIX):
-                macros[match.group(3)] = int(match.group(1))
-            if module == TOP and match.group(3).startswith(BUFFER_PREFIXES):
-                buffers += int(match.group(1))
-            continue
-        raise ReportError(f"{path}:{number}: unparsed line: {line.strip()}")
-    if cells is None or area is None:
-        raise ReportError(f"{path}: no cell count or area for {TOP}")
-    return cells, buffers, area, macros
+def parse_design(path):
+    lines = [line for line in read(path) if line.strip()]
+    if len(lines) != 1:
+        raise ReportError(f"{path}: expected one line, found {len(lines)}")
+    match = DESIGN_LINE.match(lines[0])
+    if not match:
+        raise ReportError(f"{path}: unparsed line: {lines[0]}")
+    return tuple(int(value) for value in match.groups())
 
 
 def parse_slack(path, corner):
@@ -162,20 +119,20 @@ def parse_violators(path):
     return groups
 
 
-def main():
-    cells, buffers, area, macros = parse_stat(REPORTS / "synth_stat.txt")
-    slacks = {corner: parse_slack(REPORTS / f"slack_{corner}.txt", corner) for corner in CORNERS}
-    worst = {corner: parse_paths(REPORTS / f"setup_{corner}.rpt") for corner in CORNERS}
-    violators = {corner: parse_violators(REPORTS / f"violators_{corner}.rpt") for corner in CORNERS}
+def summary(stage):
+    """Print one stage's figures; True when its timing fails."""
+    instances, macros, area, macro_area = parse_design(REPORTS / f"{stage}_design.txt")
+    slacks = {corner: parse_slack(REPORTS / f"{stage}_slack_{corner}.txt", corner) for corner in CORNERS}
+    worst = {corner: parse_paths(REPORTS / f"{stage}_setup_{corner}.rpt") for corner in CORNERS}
+    violators = {corner: parse_violators(REPORTS / f"{stage}_violators_{corner}.rpt")
+                 for corner in CORNERS}
     for corner in CORNERS:
-        parse_paths(REPORTS / f"hold_{corner}.rpt")
+        parse_paths(REPORTS / f"{stage}_hold_{corner}.rpt")
 
-    print(f"{'cells':<28}{cells}")
-    print(f"{'  of which buffers':<28}{buffers}")
-    print(f"{'macros':<28}{sum(macros.values())}")
-    for name, count in sorted(macros.items()):
-        print(f"  {name:<40}{count}")
-    print(f"{'area (um2)':<28}{area:.0f}")
+    print(f"== {stage}")
+    print(f"{'instances':<28}{instances}")
+    print(f"{'macros':<28}{macros}")
+    print(f"{'area (um2)':<28}{area} (macros {macro_area})")
     for corner in CORNERS:
         print(f"{'worst setup slack ' + corner + ' (ns)':<28}{slacks[corner][0]:.3f}")
     hold_corner = min(CORNERS, key=lambda corner: slacks[corner][1])
@@ -185,12 +142,12 @@ def main():
     for corner in CORNERS:
         groups = violators[corner]
         if slacks[corner][0] < 0 and not groups:
-            raise ReportError(f"negative setup slack at {corner} but no failing endpoints listed")
+            raise ReportError(f"{stage}: negative setup slack at {corner} but no failing endpoints listed")
         if not groups:
             continue
         failing = True
         total = sum(count for count, _ in groups.values())
-        print(f"\nfailing setup endpoints, {corner} corner: {total} in {len(groups)} registers")
+        print(f"failing setup endpoints, {corner} corner: {total} in {len(groups)} registers")
         ranked = sorted(groups.items(), key=lambda item: item[1][1])
         for register, (count, slack) in ranked[:PATHS_SHOWN]:
             print(f"  {slack:8.3f} {count:6d}  {register}")
@@ -198,9 +155,17 @@ def main():
         print(f"  worst path: {start} -> {end} ({slack:.3f})")
     if any(slacks[corner][1] < 0 for corner in CORNERS):
         failing = True
-        print("\nhold violated, see hold_<corner>.rpt")
-    if failing:
-        print("\ntiming not met at 80 MHz")
+        print("hold violated, see the hold reports")
+    print()
+    return failing
+
+
+def main():
+    # The raw netlist is printed for reference; the floorplan netlist,
+    # after the flow's buffer removal and sizing, decides the exit code.
+    summary("1_synth")
+    if summary("2_1_floorplan"):
+        print("timing not met at 80 MHz")
         return 2
     return 0
 
