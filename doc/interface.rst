@@ -257,7 +257,8 @@ when it holds any headroom cell. It leaves XOFF only when its count is below
 ``o_pause_req[p][q] = OR over lossless classes c in XOFF on port p of PFC_MAP[p][c][q]``
 
 where ``PFC_MAP`` maps each class to the wire priorities that carry it on that
-port. The reset map is the identity (class c to priority c). Program it as the
+port. The request of a port is zero from the cycle after its ``PAUSE_EN`` is
+cleared, while its pairs keep counting the pausing frames still in the buffer. The reset map is the identity (class c to priority c). Program it as the
 inverse of ``PRIO_CLASS`` for the traffic the link partner sends, so that a
 relay whose GOOSE frames are tagged PCP 4 is paused on priority 4 although the
 frames are reclassified to priority 6.

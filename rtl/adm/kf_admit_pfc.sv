@@ -116,7 +116,7 @@ module kf_admit_pfc
     evt_pause_nxt = '0;
     for (int p = 0; p < PAIR_PORTS; p++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (xoff_nxt[p][c] && i_cfg.lossless[c]) begin
+        if (xoff_nxt[p][c] && i_cfg.lossless[c] && i_cfg.port[p].pause_en) begin
           pause_req_nxt[p] = pause_req_nxt[p] | i_cfg.port[p].pfc_map[c];
         end
       end

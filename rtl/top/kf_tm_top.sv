@@ -457,4 +457,30 @@ module kf_tm_top
     );
   end
 
+`ifndef SYNTHESIS
+  // Port checks
+  a_reset_quiet :
+  assert property (@(posedge i_clk)
+    !i_rst_n |-> ((o_rx_tready == '0) && (o_tx_tvalid == '0)));
+
+  a_link_no_pause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_pause_req[NUM_PORTS-1:NUM_EDGE] == '0));
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
+    a_tx_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_tx_tvalid[p] && !i_tx_tready[p]) |=>
+        (o_tx_tvalid[p] && $stable(o_tx_tdata[p]) && $stable(o_tx_tkeep[p]) &&
+         $stable(o_tx_tlast[p]) && $stable(o_tx_tuser[p])));
+
+    // The request is registered, so it drops the cycle after PAUSE_EN clears
+    if (p < NUM_EDGE) begin : g_edge
+      a_pause_enabled :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (!cfg.port[p].pause_en && !$past(cfg.port[p].pause_en)) |-> (o_pause_req[p] == '0));
+    end
+  end
+`endif
+
 endmodule
