@@ -20,6 +20,14 @@ records frames and checks the AXI4-Stream rules, and a cycle watchdog ends a
 run that makes no progress. The testbench writes a log of ingress completions,
 egress frames, APB results, pause and interrupt changes.
 
+For the pause loop the MAC models can act as link partners. An ingress MAC
+then keeps one transmit queue per wire priority, sees ``o_pause_req`` after
+the response delay of the specification, starts no frame of a priority it sees
+paused and sends frames of other priorities past the held ones. An egress MAC
+can take beats at 1 Gb/s with the gap, preamble and FCS of every frame, and
+its partner can pause and release priorities on ``i_pause_state`` on a random
+schedule of its own.
+
 The runner (``dv/top/kftm_sim.py``) replays the log on the model
 (``dv/model/kf_model.py``) in the order the frames completed, and the test
 compares every egress frame, every register read and every counter with the
@@ -74,6 +82,10 @@ Test plan
        random mixed traffic on fixed seeds
    * - ``test_targets.py``
      - targets 1, 2 and 4, each printing its measured figure
+   * - ``test_pfc.py``
+     - target 2 with the pause loop closed: sustained 9-to-1 oversubscription
+       with pausing partners, a partner too late for the headroom, a lossless
+       multicast with one destination paused, headroom sizing at its limits
    * - ``test_review.py``, ``test_corner.py``
      - the design review cases and the corner cases of the requirements
    * - ``tb_buf``

@@ -35,6 +35,7 @@ class Frame:
     no_start: bool = False
     bad_keep: bool = False
     cut_beats: int = 0
+    prio: int = 0
 
     @property
     def framing(self):
@@ -60,11 +61,15 @@ class Stim:
         assert mode in ("line", "full")
         self.lines.append(f"pace {port} {mode}")
 
-    def tx(self, port, data, dest=ALL_PORTS, error=False, no_start=False, bad_keep=False):
+    def tx(self, port, data, dest=ALL_PORTS, error=False, no_start=False, bad_keep=False,
+           prio=None):
+        """Queue a frame on the ingress MAC. prio is the link partner's transmit queue."""
         data = bytes(data)
-        frame = Frame(port, len(self.frames[port]), data, dest, error, no_start, bad_keep)
+        frame = Frame(port, len(self.frames[port]), data, dest, error, no_start, bad_keep,
+                      prio=prio or 0)
         flags = ("e" if error else "") + ("m" if no_start else "") + ("k" if bad_keep else "")
-        self.lines.append(f"tx {port} {dest:x} {flags or '-'} {data.hex()}")
+        tail = "" if prio is None else f" {prio}"
+        self.lines.append(f"tx {port} {dest:x} {flags or '-'} {data.hex()}{tail}")
         self.frames[port].append(frame)
         return frame
 
@@ -80,11 +85,27 @@ class Stim:
         if mode == "rand":
             self.lines.append(f"ready {port} rand {percent}")
         else:
-            assert mode in ("on", "off")
+            assert mode in ("on", "off", "line")
             self.lines.append(f"ready {port} {mode}")
 
     def pause(self, port, mask):
         self.lines.append(f"pause {port} {mask:x}")
+
+    def partner(self, port, delay):
+        """Make the ingress MAC a PFC link partner that sees o_pause_req delay cycles late,
+        or a plain MAC again with None."""
+        assert delay is None or delay >= 1
+        self.lines.append(f"pfc {port} {'off' if delay is None else delay}")
+
+    def pause_schedule(self, port, prio, paused=None, released=None):
+        """Egress link partner pausing prio for spans drawn from the paused and released
+        (low, high) cycle ranges, or no schedule on the port with prio None."""
+        if prio is None:
+            self.lines.append(f"psched {port} off")
+            return
+        assert 1 <= paused[0] <= paused[1] and 1 <= released[0] <= released[1]
+        self.lines.append(f"psched {port} {prio} {paused[0]} {paused[1]} {released[0]} "
+                          f"{released[1]}")
 
     def wait(self, cycles):
         self.lines.append(f"wait {cycles}")
@@ -158,6 +179,8 @@ class SimLog:
     rx: list = field(default_factory=list)
     apb: list = field(default_factory=list)
     pause: list = field(default_factory=list)
+    pause_state: list = field(default_factory=list)
+    partner_view: list = field(default_factory=list)
     irq: list = field(default_factory=list)
     stall: dict = field(default_factory=dict)
     resets: list = field(default_factory=list)
@@ -212,6 +235,8 @@ _LOG_PATTERNS = {
     "wr": re.compile(r"wr (\d+) ([0-9a-f]+) ([0-9a-f]+) ([01])$"),
     "rd": re.compile(r"rd (\d+) ([0-9a-f]+) ([0-9a-f]+) ([01])$"),
     "pause": re.compile(r"pause (\d+) (\d+) ([0-9a-f]+)$"),
+    "pstate": re.compile(r"pstate (\d+) (\d+) ([0-9a-f]+)$"),
+    "pview": re.compile(r"pview (\d+) (\d+) ([0-9a-f]+)$"),
     "irq": re.compile(r"irq (\d+) ([01])$"),
     "stall": re.compile(r"stall (\d+) (\d+)$"),
     "reset": re.compile(r"reset (\d+) (\d+)$"),
@@ -244,8 +269,9 @@ def parse_log(text):
         elif word in ("wr", "rd"):
             log.apb.append(Apb(word == "wr", int(values[0]), int(values[1], 16),
                                int(values[2], 16), values[3] == "1"))
-        elif word == "pause":
-            log.pause.append((int(values[0]), int(values[1]), int(values[2], 16)))
+        elif word in ("pause", "pstate", "pview"):
+            target = {"pause": log.pause, "pstate": log.pause_state, "pview": log.partner_view}
+            target[word].append((int(values[0]), int(values[1]), int(values[2], 16)))
         elif word == "irq":
             log.irq.append((int(values[0]), int(values[1])))
         elif word == "stall":

@@ -7,6 +7,7 @@ package tb_pkg;
     int index;
     byte unsigned data[$];
     port_mask_t dest;
+    int prio;
     bit error;
     bit no_start;
     bit bad_keep;

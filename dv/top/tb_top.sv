@@ -107,14 +107,23 @@ module tb_top;
   bit ingress_full_rate[NUM_PORTS];
   longint ingress_stall_max[NUM_PORTS];
 
+  // Link partner of each ingress port: -1 sends in queue order and ignores pause
+  int partner_delay[NUM_PORTS];
+
   typedef enum int {
     READY_ON,
     READY_OFF,
-    READY_RAND
+    READY_RAND,
+    READY_LINE
   } ready_mode_t;
   ready_mode_t egress_mode[NUM_PORTS];
   int egress_percent[NUM_PORTS];
   int egress_frame_beats[NUM_PORTS];
+
+  // Pause schedule of each egress link partner, per priority
+  bit pause_sched_on[NUM_PORTS][NUM_PRIOS];
+  int pause_sched_range[NUM_PORTS][NUM_PRIOS][4];
+  logic [NUM_PORTS-1:0][NUM_PRIOS-1:0] pause_fixed;
 
   function automatic void log_line(string text);
     $fdisplay(log_fd, "%s", text);
@@ -132,9 +141,12 @@ module tb_top;
     return 1'b1;
   endfunction
 
-  // Ingress MACs
+  // Ingress MACs. With a partner delay set, the MAC acts as a PFC link partner. It sees
+  // o_pause_req that many cycles late, starts no frame of a paused priority, and lets
+  // frames of other priorities pass the held ones in queue order.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_ingress
     tb_frame head;
+    int head_position;
     int beat;
     longint frame_start;
     longint frame_span;
@@ -142,9 +154,14 @@ module tb_top;
     longint earliest;
     longint stall_run;
     bit ready_seen;
+    logic [NUM_PRIOS-1:0] request_seen;
+    logic [NUM_PRIOS-1:0] partner_view;
+    longint request_cycle[$];
+    logic [NUM_PRIOS-1:0] request_mask[$];
 
     initial begin
       head = null;
+      head_position = 0;
       beat = 0;
       frame_start = 0;
       frame_span = 0;
@@ -152,6 +169,8 @@ module tb_top;
       earliest = 0;
       stall_run = 0;
       ready_seen = 1'b0;
+      request_seen = '0;
+      partner_view = '0;
       rx_tvalid[p] = 1'b0;
       rx_tdata[p] = '0;
       rx_tkeep[p] = '0;
@@ -161,6 +180,26 @@ module tb_top;
 
       forever begin
         @(posedge clk);
+
+        // Pause requests as the partner sees them
+        if (pause_req[p] !== request_seen) begin
+          request_seen = pause_req[p];
+          request_cycle.push_back(cycle);
+          request_mask.push_back(pause_req[p]);
+        end
+        while (request_cycle.size() != 0 && partner_delay[p] > 0 &&
+               request_cycle[0] + longint'(partner_delay[p]) <= cycle + 1) begin
+          if (request_mask[0] !== partner_view) begin
+            partner_view = request_mask[0];
+            log_line($sformatf("pview %0d %0d %02x", cycle + 1, p, partner_view));
+          end
+          void'(request_cycle.pop_front());
+          void'(request_mask.pop_front());
+        end
+        if (partner_delay[p] <= 0) begin
+          request_cycle.delete();
+          request_mask.delete();
+        end
 
         // Stall measure, restarted by every reset
         if (!rst_n) begin
@@ -190,7 +229,7 @@ module tb_top;
           if (head.is_last(beat)) begin
             line_free = frame_start + frame_span;
             log_line($sformatf("txq %0d %0d %0d %0d", p, head.index, head.first_cycle, cycle));
-            void'(ingress_queue[p].pop_front());
+            ingress_queue[p].delete(head_position);
             head = null;
             beat = 0;
           end else begin
@@ -200,13 +239,29 @@ module tb_top;
           continue;
         end
 
-        // Next beat
-        if (head == null && ingress_queue[p].size() != 0) begin
+        // Next frame. A partner chooses only once the line is free, so that a pause seen
+        // during the gap counts.
+        if (head == null && partner_delay[p] <= 0 && ingress_queue[p].size() != 0) begin
           head = ingress_queue[p][0];
+          head_position = 0;
           beat = 0;
           frame_start = (cycle + 1) * SUBCYCLES;
           if (line_free > frame_start) frame_start = line_free;
           frame_span = (longint'(head.data.size()) + FRAME_OVERHEAD) * BYTE_SUBCYCLES;
+        end else if (head == null && partner_delay[p] > 0 &&
+                     (ingress_full_rate[p] || (cycle + 1) * SUBCYCLES >= line_free)) begin
+          foreach (ingress_queue[p][position]) begin
+            if (!partner_view[ingress_queue[p][position].prio]) begin
+              head = ingress_queue[p][position];
+              head_position = position;
+              break;
+            end
+          end
+          if (head != null) begin
+            beat = 0;
+            frame_start = line_free > cycle * SUBCYCLES ? line_free : (cycle + 1) * SUBCYCLES;
+            frame_span = (longint'(head.data.size()) + FRAME_OVERHEAD) * BYTE_SUBCYCLES;
+          end
         end
 
         if (head != null) earliest = frame_start + frame_span * beat / longint'(head.num_beats());
@@ -234,6 +289,8 @@ module tb_top;
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_egress
     byte unsigned frame[$];
     longint frame_first;
+    longint line_next;
+    longint beat_start;
     bit held;
     logic [BEAT_BITS-1:0] held_data;
     logic [BEAT_BYTES-1:0] held_keep;
@@ -248,6 +305,8 @@ module tb_top;
       held_keep = '0;
       held_last = 1'b0;
       held_user = 1'b0;
+      line_next = 0;
+      beat_start = 0;
       tx_tready[p] = 1'b1;
 
       forever begin
@@ -289,6 +348,11 @@ module tb_top;
           for (int lane = 0; lane < BEAT_BYTES; lane++) begin
             if (tx_tkeep[p][lane]) frame.push_back(tx_tdata[p][8*lane+:8]);
           end
+
+          // Line time of the beat. A beat taken at its earliest cycle keeps the fraction.
+          beat_start = line_next > (cycle - 1) * SUBCYCLES ? line_next : cycle * SUBCYCLES;
+          line_next = beat_start + longint'($countones(tx_tkeep[p])) * BYTE_SUBCYCLES;
+          if (tx_tlast[p]) line_next += FRAME_OVERHEAD * BYTE_SUBCYCLES;
           if (!tx_tlast[p] && frame.size() > EGRESS_LIMIT) begin
             tb_error($sformatf("egress port %0d frame runs past %0d bytes", p, EGRESS_LIMIT));
             frame.delete();
@@ -305,21 +369,70 @@ module tb_top;
         case (egress_mode[p])
           READY_ON: tx_tready[p] <= 1'b1;
           READY_OFF: tx_tready[p] <= 1'b0;
+          READY_LINE: tx_tready[p] <= (cycle + 1) * SUBCYCLES >= line_next;
           default: tx_tready[p] <= $urandom_range(99) < egress_percent[p];
         endcase
       end
     end
   end
 
+  // Egress link partners on a pause schedule. Each scheduled priority is paused and released
+  // for random spans drawn from its ranges, and the bits given by the pause command are added.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_partner
+    logic [NUM_PRIOS-1:0] scheduled;
+    longint flip[NUM_PRIOS];
+    bit active;
+    bit driving;
+
+    initial begin
+      scheduled = '0;
+      driving = 1'b0;
+      foreach (flip[prio]) flip[prio] = 0;
+      forever begin
+        @(posedge clk);
+        active = 1'b0;
+        for (int prio = 0; prio < NUM_PRIOS; prio++) begin
+          if (!pause_sched_on[p][prio]) begin
+            scheduled[prio] = 1'b0;
+            flip[prio] = cycle + 1;
+            continue;
+          end
+          active = 1'b1;
+          if (cycle + 1 >= flip[prio]) begin
+            scheduled[prio] = !scheduled[prio];
+            if (scheduled[prio]) begin
+              flip[prio] = cycle + 1 + longint'($urandom_range(pause_sched_range[p][prio][1],
+                                                               pause_sched_range[p][prio][0]));
+            end else begin
+              flip[prio] = cycle + 1 + longint'($urandom_range(pause_sched_range[p][prio][3],
+                                                               pause_sched_range[p][prio][2]));
+            end
+          end
+        end
+        // One more write once the schedule stops hands the bits back to the pause command
+        if (active || driving) pause_state[p] <= pause_fixed[p] | scheduled;
+        driving = active;
+      end
+    end
+  end
+
   // Pause and interrupt outputs
   logic [NUM_PORTS-1:0][NUM_PRIOS-1:0] pause_seen;
+  logic [NUM_PORTS-1:0][NUM_PRIOS-1:0] pause_state_seen;
   logic irq_seen;
 
   initial begin
     pause_seen = '0;
+    pause_state_seen = '0;
     irq_seen = 1'b0;
     forever begin
       @(posedge clk);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (pause_state[port] !== pause_state_seen[port]) begin
+          log_line($sformatf("pstate %0d %0d %02x", cycle, port, pause_state[port]));
+          pause_state_seen[port] = pause_state[port];
+        end
+      end
       if (!rst_n) begin
         pause_seen = '0;
         irq_seen = 1'b0;
@@ -482,6 +595,8 @@ module tb_top;
       endcase
     end
     if (!parse_bytes(words[4], frame.data) || frame.data.size() == 0) return 1'b0;
+    frame.prio = words.size() > 5 ? words[5].atoi() : 0;
+    if (frame.prio < 0 || frame.prio >= NUM_PRIOS) return 1'b0;
     if (cut && frame.cut_beats * BEAT_BYTES > frame.data.size()) return 1'b0;
     frame.index = ingress_count[port]++;
     frame.accepted = 0;
@@ -494,7 +609,7 @@ module tb_top;
       "cfg": return 3;
       "tx", "cut": return 5;
       "rd", "sync", "end": return 1;
-      "pace", "ready", "pause", "beat", "rxbeat": return 3;
+      "pace", "ready", "pause", "beat", "rxbeat", "pfc", "psched": return 3;
       "wait", "reset", "apb_first": return 2;
       "drain": return 1;
       default: return -1;
@@ -521,7 +636,10 @@ module tb_top;
     pstrb = '0;
     pprot = '0;
     pause_state = '0;
+    pause_fixed = '0;
     foreach (ingress_count[port]) begin
+      partner_delay[port] = -1;
+      foreach (pause_sched_on[port][prio]) pause_sched_on[port][prio] = 1'b0;
       ingress_count[port] = 0;
       ingress_full_rate[port] = 1'b0;
       ingress_stall_max[port] = 0;
@@ -580,13 +698,32 @@ module tb_top;
           case (words[2])
             "on": egress_mode[target] = READY_ON;
             "off": egress_mode[target] = READY_OFF;
+            "line": egress_mode[target] = READY_LINE;
             default: begin
               egress_mode[target] = READY_RAND;
               egress_percent[target] = words.size() > 3 ? words[3].atoi() : 50;
             end
           endcase
         end
-        "pause": pause_state[words[1].atoi()] <= NUM_PRIOS'(words[2].atohex());
+        "pause": begin
+          pause_fixed[words[1].atoi()] = NUM_PRIOS'(words[2].atohex());
+          pause_state[words[1].atoi()] <= NUM_PRIOS'(words[2].atohex());
+        end
+        "pfc": partner_delay[words[1].atoi()] = words[2] == "off" ? -1 : words[2].atoi();
+        "psched": begin
+          target = words[1].atoi();
+          if (words[2] == "off") begin
+            for (int prio = 0; prio < NUM_PRIOS; prio++) pause_sched_on[target][prio] = 1'b0;
+          end else if (words.size() < 7) begin
+            tb_error($sformatf("stimulus line %0d not understood", line_number));
+            $fatal(1, "tb_top: bad stimulus line %0d: %s", line_number, line);
+          end else begin
+            for (int bound = 0; bound < 4; bound++) begin
+              pause_sched_range[target][words[2].atoi()][bound] = words[3 + bound].atoi();
+            end
+            pause_sched_on[target][words[2].atoi()] = 1'b1;
+          end
+        end
         "wait": repeat (words[1].atoi()) @(posedge clk);
         "sync": wait_sync();
         "drain": wait_drain(words.size() > 1 ? longint'(words[1].atoi()) : 2000);
