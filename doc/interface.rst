@@ -275,6 +275,13 @@ each of sixteen pairs (eight edge ports, two lossless classes). The burst
 budget for lossless traffic is the class's guaranteed pool for frames that
 cannot be paused and ``HEAD_PAIR`` per pair for pausing frames.
 
+The link partner's response delay is the sum of the first five of these terms,
+3,765 byte times or 30.12 us at 1 Gb/s, which is 2,410 cycles. A partner that
+keeps to it starts no frame of a priority from 2,410 cycles after that bit of
+``o_pause_req`` rises, finishes the frame it has already started, and starts
+frames of the priority again 2,410 cycles after the bit falls. Frames of
+priorities that are not paused keep flowing in the meantime.
+
 Duplicate discard
 -----------------
 

@@ -9,6 +9,9 @@ MIN_LEN = 60
 RX_BYTES_CAP = 2047
 COUNTER_MASK = 0xFFFFFFFF
 
+# Link partner response delay of the headroom rule, in cycles
+PARTNER_DELAY = 2410
+
 # global registers
 ID = 0x000
 VERSION = 0x004
