@@ -4,6 +4,8 @@ BUILD ?= build
 SEED ?= 1
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
+# Extra pytest options, such as -m "not long" to leave out the tests that run for minutes
+PYTEST_ARGS ?=
 
 RTL_F := rtl/kf_tm.f
 TOP := kf_tm_top
@@ -58,7 +60,7 @@ top-sim: $(BUILD)/top/obj/Vtb_top
 
 test: unit top-sim
 	$(PYTHON) dv/tests/check_header.py
-	KFTM_BUILD=$(abspath $(BUILD)/top) $(PYTHON) -m pytest -q -p no:cacheprovider dv/tests
+	KFTM_BUILD=$(abspath $(BUILD)/top) $(PYTHON) -m pytest -q -p no:cacheprovider $(PYTEST_ARGS) dv/tests
 
 # The top-level tests again on a build with line and branch coverage
 coverage:

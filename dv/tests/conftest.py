@@ -278,3 +278,7 @@ GLOBAL_NAMES = ("ID", "VERSION", "RED_CTRL", "STATUS", "IRQ_STATUS", "IRQ_ENABLE
 def bench(request):
     name = request.node.name.replace("[", "_").replace("]", "").replace("/", "_")
     return Bench(name)
+
+
+def pytest_configure(config):
+    config.addinivalue_line("markers", "long: runs for minutes; deselect with -m 'not long'")
