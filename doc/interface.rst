@@ -276,7 +276,7 @@ budget for lossless traffic is the class's guaranteed pool for frames that
 cannot be paused and ``HEAD_PAIR`` per pair for pausing frames.
 
 The link partner's response delay is the sum of the first five of these terms,
-3,765 byte times or 30.12 us at 1 Gb/s, which is 2,410 cycles. A partner that
+3,765 byte times at 1 Gb/s, which rounds up to 2,410 cycles. A partner that
 keeps to it starts no frame of a priority from 2,410 cycles after that bit of
 ``o_pause_req`` rises, finishes the frame it has already started, and starts
 frames of the priority again 2,410 cycles after the bit falls. Frames of

@@ -85,7 +85,8 @@ Test plan
    * - ``test_pfc.py``
      - target 2 with the pause loop closed: sustained 9-to-1 oversubscription
        with pausing partners, a partner too late for the headroom, a lossless
-       multicast with one destination paused, headroom sizing at its limits
+       multicast with one destination paused, headroom sizing at its limits,
+       a partner sending on a priority the map does not name
    * - ``test_review.py``, ``test_corner.py``
      - the design review cases and the corner cases of the requirements
    * - ``tb_buf``

@@ -316,26 +316,30 @@ def partner_problems(bench, load, ports):
 def egress_pause_problems(bench, load, port, end):
     """No frame of a class whose wire priority the egress partner pauses starts later than
     the reaction time after the pause is set. Returns the problems and the number of pause
-    spans long enough to check."""
+    spans long enough to check, and the latest start of a paused class seen after a pause."""
     log = bench.log
     problems = []
     states = [(cycle, mask) for cycle, which, mask in log.pause_state if which == port]
     out = sent_frames(log, port)
     checked = 0
+    latest = 0
     for prio in range(rm.NUM_CLASSES):
         for on, off in pause_intervals(states, prio, end):
             checked += off - on > REACTION_CYCLES
             for rx in out:
-                if not on + REACTION_CYCLES <= rx.first < off:
+                if not on <= rx.first < off:
                     continue
                 source, cls = load.cls[rx.data]
                 if cls is None:
                     cls = bench.model.classify(source, rx.data)[2]
-                if bench.model.pfc_map(port, cls) >> prio & 1:
+                if not bench.model.pfc_map(port, cls) >> prio & 1:
+                    continue
+                latest = max(latest, rx.first - on)
+                if rx.first >= on + REACTION_CYCLES:
                     problems.append(f"port {port}: class {cls} frame started at {rx.first}, "
                                     f"priority {prio} paused since {on}")
                     break
-    return problems, checked
+    return problems, checked, latest
 
 
 def arrival_after_xoff(bench, load, pairs):
@@ -398,7 +402,7 @@ def test_sustained_oversubscription():
     problems += counted
     problems += pause_problems(bench, marks, PAIRS)
     problems += partner_problems(bench, load, SOURCES)
-    egress, checked = egress_pause_problems(bench, load, EGRESS, log.done)
+    egress, checked, latest = egress_pause_problems(bench, load, EGRESS, log.done)
     problems += egress
     best_effort = sum(len(load.sent(port, lossless=False)) for port in SOURCES)
     if sum(missing.values()) == 0:
@@ -409,15 +413,18 @@ def test_sustained_oversubscription():
     worst = arrival_after_xoff(bench, load, PAIRS)
     for (port, cls), most in worst.items():
         figure(f"pfc_sustained_pair{port}_{cls}_cells_after_xoff", most, "cells")
-    episodes = {port: sum(1 for _, mask in pause_changes(log, port) if mask) for port in PAUSING}
+    episodes = {f"{port}/{cls}": len(pause_intervals(pause_changes(log, port), WIRE[port][cls],
+                                                      log.done))
+                for port, cls in PAIRS}
     figure("pfc_sustained_frames", load.count(), "frames")
     figure("pfc_sustained_lossless_frames", sum(len(load.sent(port, True)) for port in SOURCES),
            "frames")
     figure("pfc_sustained_best_effort_dropped", sum(missing.values()), "frames")
     figure("pfc_sustained_best_effort_delivered",
            f"{100.0 * (best_effort - sum(missing.values())) / best_effort:.1f}", "%")
-    figure("pfc_sustained_pause_changes", episodes, "per port")
+    figure("pfc_sustained_pause_episodes", episodes, "per pair")
     figure("pfc_sustained_egress_pauses_checked", checked, "spans")
+    figure("pfc_sustained_egress_latest_paused_start", latest, "cycles after the pause")
     figure("pfc_sustained_largest_cells_after_xoff", max(worst.values()), "cells")
     figure("pfc_sustained_head_pair", HEAD_PAIR, "cells")
     assert not problems, "\n".join(problems[:40])
