@@ -114,6 +114,7 @@ def oversubscribed_load(rng, best_effort, lossless, ring_bursts, multicast=None)
 
 
 def setup(bench, delay, alpha=6):
+    # An alpha of 8 lets best effort fill the shared pool, so pausing frames reach headroom
     bench.cfg(rm.ALPHA, alpha)
     for port in range(rm.NUM_EDGE):
         bench.port_cfg(port, rm.PORT_CTRL, CTRL | rm.PAUSE_EN)
