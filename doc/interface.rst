@@ -267,21 +267,27 @@ The ring ports never pause, so the ring cannot build a cyclic pause
 dependency. A write that sets ``PAUSE_EN`` on port 8 or 9 is refused with
 ``pslverr`` and changes nothing.
 
-Headroom must cover what is still arriving after XOFF: our frame in progress
-(1,538 bytes), the PFC frame (84), the cable round trip (125 at 100 m), the
-partner's frame in progress (1,538), its reaction time (480) and its MAC
-receive FIFO and our pipeline (2,048). That is 5,813 bytes, or 46 cells, the
-reset value of ``HEAD_PAIR``. ``HEAD_SIZE`` resets to 736, which is 46 cells for
-each of sixteen pairs (eight edge ports, two lossless classes). The burst
-budget for lossless traffic is the class's guaranteed pool for frames that
-cannot be paused and ``HEAD_PAIR`` per pair for pausing frames.
+Headroom must cover every cell that arrives after a pair enters XOFF. The
+request waits behind our frame in progress (1,538 byte times with preamble,
+FCS and gap), then the PFC frame takes 84 byte times, the cable round trip
+125 at 100 m and the partner's reaction 480. The partner's MAC receive FIFO
+and our own pipeline add 2,048 bytes, which we count as byte times of wire.
+That gives the response delay, 4,275 byte times or 2,736 cycles at 1 Gb/s. A
+partner that keeps to it starts no frame of a priority from 2,736 cycles after
+that bit of ``o_pause_req`` rises, finishes the frame it has already started,
+and starts frames of the priority again 2,736 cycles after the bit falls.
+Frames of priorities that are not paused keep flowing in the meantime.
 
-The link partner's response delay is the sum of the first five of these terms,
-3,765 byte times at 1 Gb/s, which rounds up to 2,410 cycles. A partner that
-keeps to it starts no frame of a priority from 2,410 cycles after that bit of
-``o_pause_req`` rises, finishes the frame it has already started, and starts
-frames of the priority again 2,410 cycles after the bit falls. Frames of
-priorities that are not paused keep flowing in the meantime.
+Every frame is charged whole cells, so the densest arrival is not the longest
+frame but the 129-byte one, which takes two cells for 153 byte times on the
+wire. In the worst case the partner sends 27 such frames and one 60-byte frame
+within the response delay and then starts a maximum-size frame (12 cells)
+just before it ends. That is 67 cells, the reset value of ``HEAD_PAIR``.
+``HEAD_SIZE`` resets to 1,072, which is 67 cells for each of sixteen pairs
+(eight edge ports, two lossless classes), and ``SHARED_SIZE`` to 720, what is
+left of the 2,048 cells after eight guaranteed pools of 32. The burst budget
+for lossless traffic is the class's guaranteed pool for frames that cannot be
+paused and ``HEAD_PAIR`` per pair for pausing frames.
 
 Duplicate discard
 -----------------
@@ -353,8 +359,12 @@ Each egress port has eight queues, one per class. A kept frame is appended to
 queue ``class`` of every port it is kept for, in one cycle. A queue of class c
 on port p is paused while ``i_pause_state[p] & PFC_MAP[p][c]`` is not zero. A
 queue is eligible when it is not empty and not paused. This applies on the
-interlinks too, although they never send pause themselves. Pause only affects the
-next choice; a frame that has started always finishes.
+interlinks too, although they never send pause themselves. A change of
+``i_pause_state`` affects the port's picks from the cycle it arrives, and a
+frame that has started always finishes. A port picks its next frame once the
+frame before it has been read from the buffer completely, so some frames are
+already picked when a pause rises and are still sent: the frame being read and
+the frames whose words wait in the port's four-word FIFO (128 bytes).
 
 When the egress port can take another frame:
 
@@ -726,21 +736,21 @@ Global registers
      - RW
      - CELLS
      - 11:0
-     - 1056
+     - 720
      - Shared pool
    * - 0x0A4
      - HEAD_SIZE
      - RW
      - CELLS
      - 11:0
-     - 736
+     - 1072
      - Headroom pool
    * - 0x0A8
      - HEAD_PAIR
      - RW
      - CELLS
      - 11:0
-     - 46
+     - 67
      - Headroom cap per (port, lossless class) pair
    * - 0x0AC
      - ALPHA
