@@ -141,3 +141,30 @@ Second review
      - Hold-off of ``HOLDOFF`` ticks after reset in PRP and HSR mode, reset
        value above the longest forget time.
      - ``test_review.py::test_hsr_holdoff_after_reset``
+
+Found in verification
+---------------------
+
+The closed pause loop, with MAC models that stop sending after the response
+delay, showed a fault in the plan's headroom budget. The plan was fixed as
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Headroom was sized by dividing the bytes in flight by 128, but every
+       frame takes whole cells. A partner sending 129-byte frames and then a
+       maximum-size frame delivers 61 cells per pair after XOFF against a
+       ``HEAD_PAIR`` of 46, so lossless frames are dropped at the reset
+       values.
+     - high
+     - Headroom counted in cells at the densest frame size, with the partner's
+       frame in progress as 12 cells. ``HEAD_PAIR`` 67, ``HEAD_SIZE`` 1,072,
+       ``SHARED_SIZE`` 720.
+     - ``test_pfc.py::test_headroom_limit``,
+       ``test_pfc.py::test_sustained_oversubscription``
