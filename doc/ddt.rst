@@ -128,6 +128,23 @@ same constant. The compare and the verdict take a cycle each, and every
 forwarded row comes from a register, so no path runs from one operation's
 update through the next operation's compare.
 
+The stages are split over the modules below, and ``kf_ddt`` wires them
+together. The types that do not depend on the table size and the liveness
+check are in ``kf_ddt_pkg``.
+
+=================  ========================================================
+module             contents
+=================  ========================================================
+``kf_ddt``         RAMs, operation registers of every stage, RAM data
+                   capture (p2), update (p5), commit (p6), row registers
+                   and RAM write (p6 to p9), result outputs
+``kf_ddt_issue``   tick counter, init sweep, own post FIFO, slot
+                   arbitration, both key hashes, operation select
+``kf_ddt_hash``    the four CRC set indices of one key
+``kf_ddt_match``   compare (p3) and verdict (p4) with their registers
+``kf_ddt_stash``   stash entries and fill level
+=================  ========================================================
+
 Slots and arbitration
 ---------------------
 

@@ -6,6 +6,7 @@
 // compare, and the change of the operation one slot older into the verdict.
 module kf_ddt
   import kf_tm_pkg::*;
+  import kf_ddt_pkg::*;
 #(
     /* verilator lint_off VARHIDDEN */
     // same name as the package constant it defaults to
@@ -54,19 +55,13 @@ module kf_ddt
   localparam int WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1;
   localparam int SLOT_W = (STASH > 1) ? $clog2(STASH) : 1;
   localparam int COUNT_W = $clog2(STASH + 1);
-  localparam int USED_W = $clog2(WAYS + 1);
-  localparam int STAMP_W = 8;
-  localparam int TICK_CNT_W = 24;
-  localparam int SWEEP_GAP = 4;
-  localparam int GAP_W = $clog2(SWEEP_GAP);
-  localparam int OWN_FIFO_DEPTH = 4;
   localparam int LINK_A = 0;
   localparam int LINK_B = 1;
 
-  typedef logic [STAMP_W-1:0] stamp_t;
   typedef logic [IDX_W-1:0] idx_t;
   typedef logic [NUM_PORTS-1:0] mask_t;
 
+  // kf_ddt_match repeats this layout
   typedef struct packed {
     logic valid;
     logic own;
@@ -83,12 +78,6 @@ module kf_ddt
   typedef row_t [SUBTABLES-1:0] rows_t;
 
   localparam int ROW_W = $bits(row_t);
-
-  typedef enum logic [1:0] {
-    OP_LOOKUP = 2'd0,
-    OP_OWN    = 2'd1,
-    OP_SWEEP  = 2'd2
-  } op_kind_t;
 
   typedef struct packed {
     logic valid;
@@ -119,11 +108,6 @@ module kf_ddt
     idx_t [SUBTABLES-1:0] idx;
   } write_t;
 
-  typedef struct packed {
-    mac_t sa;
-    seq_t seq;
-  } key_t;
-
   // What an operation changed, for the next one to apply
   typedef struct packed {
     logic valid;
@@ -141,163 +125,42 @@ module kf_ddt
     entry_t entry;
   } change_t;
 
-  // expired entries count as empty everywhere
-  function automatic logic is_live(input logic valid, input stamp_t stamp, input stamp_t now,
-                                   input logic [7:0] forget);
-    stamp_t age;
-    age = now - stamp;
-    return valid && (age <= forget);
-  endfunction
-
-  // Tick counter
-
-  logic [TICK_CNT_W-1:0] tick_cnt_r;
-  logic [TICK_CNT_W-1:0] tick_cnt_nxt;
-  stamp_t tick_r;
-  stamp_t tick_nxt;
-  logic tick_pulse_r;
-  logic tick_pulse_nxt;
-  logic [TICK_CNT_W-1:0] tick_period;
-
-  always_comb begin
-    tick_period = (i_cfg_tick == '0) ? TICK_CNT_W'(1) : i_cfg_tick;
-    tick_cnt_nxt = tick_cnt_r + 1'b1;
-    tick_nxt = tick_r;
-    tick_pulse_nxt = 1'b0;
-    if (tick_cnt_r + 1'b1 >= tick_period) begin
-      tick_cnt_nxt = '0;
-      tick_nxt = tick_r + 1'b1;
-      tick_pulse_nxt = 1'b1;
-    end
-  end
-
-  // Init sweep and issue slots
-
-  logic init_active_r;
-  logic init_active_nxt;
-  idx_t init_row_r;
-  idx_t init_row_nxt;
-  logic done_r;
-  logic done_nxt;
-  logic phase_r;
-  logic phase_nxt;
-  logic [GAP_W-1:0] gap_r;
-  logic [GAP_W-1:0] gap_nxt;
-  logic lkp_ready_r;
-  logic lkp_ready_nxt;
-  idx_t sweep_row_r;
-  idx_t sweep_row_nxt;
-  logic slot;
-  logic forced;
-  logic take_lookup;
-  logic take_own;
-  logic take_sweep;
-
-  // own post queue
-  logic own_fifo_pop;
-  logic own_fifo_empty;
-  logic own_fifo_full;
-  key_t own_fifo_data;
-  logic [$clog2(OWN_FIFO_DEPTH+1)-1:0] own_fifo_count;
-
-  kf_fifo #(
-      .WIDTH($bits(key_t)),
-      .DEPTH(OWN_FIFO_DEPTH)
-  ) u_own_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (i_own_valid && o_own_ready),
-      .i_data ({i_own_sa, i_own_seq}),
-      .i_pop  (own_fifo_pop),
-      .o_data (own_fifo_data),
-      .o_empty(own_fifo_empty),
-      .o_full (own_fifo_full),
-      .o_count(own_fifo_count)
-  );
-
-  assign o_own_ready = done_r && !own_fifo_full;
-
-  // The sweep takes every slot nobody else wants, and at least one slot in
-  // SWEEP_GAP, so a row is revisited within 8 * SETS cycles.
-  always_comb begin
-    slot = done_r && !phase_r;
-    forced = (gap_r == GAP_W'(SWEEP_GAP - 1));
-    take_lookup = lkp_ready_r && i_lkp_valid;
-    take_own = slot && !forced && !take_lookup && !own_fifo_empty;
-    take_sweep = slot && !take_lookup && !take_own;
-    own_fifo_pop = take_own;
-
-    init_active_nxt = init_active_r;
-    init_row_nxt = init_row_r;
-    if (init_active_r) begin
-      init_row_nxt = init_row_r + 1'b1;
-      if (32'(init_row_r) == SETS - 1) begin
-        init_active_nxt = 1'b0;
-      end
-    end
-    done_nxt = !init_active_r;
-
-    phase_nxt = done_r ? !phase_r : 1'b0;
-    gap_nxt = gap_r;
-    sweep_row_nxt = sweep_row_r;
-    if (take_sweep) begin
-      gap_nxt = '0;
-      sweep_row_nxt = (32'(sweep_row_r) == SETS - 1) ? '0 : sweep_row_r + 1'b1;
-    end else if (slot) begin
-      gap_nxt = gap_r + 1'b1;
-    end
-    lkp_ready_nxt = done_nxt && !phase_nxt && (gap_nxt != GAP_W'(SWEEP_GAP - 1));
-  end
-
   // Issue
 
-  op_t issue_op;
-  idx_t [SUBTABLES-1:0] lookup_idx;
-  idx_t [SUBTABLES-1:0] own_idx;
+  op_t  issue_op;
+  logic init_active;
+  idx_t init_row;
 
-  // Both keys are hashed and the result is picked after, which keeps the
-  // slot arbitration out of the CRC trees.
-  kf_ddt_hash #(
-      .SUBTABLES(SUBTABLES),
-      .IDX_W    (IDX_W)
-  ) u_lookup_hash (
-      .i_sa (i_lkp_sa),
-      .i_seq(i_lkp_seq),
-      .o_idx(lookup_idx)
+  kf_ddt_issue #(
+      .NUM_PORTS(NUM_PORTS),
+      .SETS     (SETS)
+  ) u_issue (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg_tick   (i_cfg_tick),
+      .o_tick       (o_tick),
+      .o_init_active(init_active),
+      .o_init_row   (init_row),
+      .o_init_done  (o_init_done),
+      .i_lkp_valid  (i_lkp_valid),
+      .o_lkp_ready  (o_lkp_ready),
+      .i_lkp_sa     (i_lkp_sa),
+      .i_lkp_seq    (i_lkp_seq),
+      .i_lkp_link   (i_lkp_link),
+      .i_lkp_dest   (i_lkp_dest),
+      .i_own_valid  (i_own_valid),
+      .o_own_ready  (o_own_ready),
+      .i_own_sa     (i_own_sa),
+      .i_own_seq    (i_own_seq),
+      .o_op_valid   (issue_op.valid),
+      .o_op_kind    (issue_op.kind),
+      .o_op_sa      (issue_op.sa),
+      .o_op_seq     (issue_op.seq),
+      .o_op_link    (issue_op.link),
+      .o_op_dest    (issue_op.dest),
+      .o_op_tick    (issue_op.tick),
+      .o_op_idx     (issue_op.idx)
   );
-
-  kf_ddt_hash #(
-      .SUBTABLES(SUBTABLES),
-      .IDX_W    (IDX_W)
-  ) u_own_hash (
-      .i_sa (own_fifo_data.sa),
-      .i_seq(own_fifo_data.seq),
-      .o_idx(own_idx)
-  );
-
-  always_comb begin
-    issue_op = '0;
-    issue_op.valid = take_lookup || take_own || take_sweep;
-    issue_op.tick = tick_r;
-    if (take_lookup) begin
-      issue_op.kind = OP_LOOKUP;
-      issue_op.sa   = i_lkp_sa;
-      issue_op.seq  = i_lkp_seq;
-      issue_op.link = i_lkp_link;
-      issue_op.dest = i_lkp_dest;
-      issue_op.idx  = lookup_idx;
-    end else if (take_own) begin
-      issue_op.kind = OP_OWN;
-      issue_op.sa   = own_fifo_data.sa;
-      issue_op.seq  = own_fifo_data.seq;
-      issue_op.idx  = own_idx;
-    end else begin
-      issue_op.kind = OP_SWEEP;
-      for (int t = 0; t < SUBTABLES; t++) begin
-        issue_op.idx[t] = sweep_row_r;
-      end
-    end
-  end
 
   // Pipeline registers
 
@@ -307,22 +170,8 @@ module kf_ddt
   op_t p4_r;
   op_t p5_r;
   rows_t p3_rows_r;
-  rows_t p4_rows_r;
-  rows_t p4_rows_nxt;
-  logic [SUBTABLES*WAYS-1:0] p4_match_r;
-  logic [SUBTABLES*WAYS-1:0] p4_match_nxt;
-  logic [SUBTABLES*WAYS-1:0] p4_live_r;
-  logic [SUBTABLES*WAYS-1:0] p4_live_nxt;
-  logic [STASH-1:0] p4_stash_match_r;
-  logic [STASH-1:0] p4_stash_match_nxt;
-  logic p4_same_key_r;
-  logic p4_same_key_nxt;
-  logic [SUBTABLES-1:0] p4_same_idx_r;
-  logic [SUBTABLES-1:0] p4_same_idx_nxt;
   rows_t p5_rows_r;
-  rows_t p5_rows_nxt;
   verdict_t p5_verdict_r;
-  verdict_t p5_verdict_nxt;
   change_t p6_change_r;
   change_t p6_change_nxt;
   write_t p6_r;
@@ -372,6 +221,7 @@ module kf_ddt
   entry_t stash_merge_bits;
   logic [STASH-1:0][ENTRY_W-1:0] stash_entries;
   logic [COUNT_W-1:0] stash_count;
+  entry_t [STASH-1:0] stash_view;
 
   kf_ddt_stash #(
       .WIDTH(ENTRY_W),
@@ -392,49 +242,7 @@ module kf_ddt
       .o_count     (stash_count)
   );
 
-  // Compare stage (p3): forward the rows written after our read, all of
-  // them from registers, and match every way and stash entry against the key.
-  // The operation one slot older is still forming its entry, so it is
-  // applied in p4 instead.
-
-  rows_t rows_fwd;
-  entry_t [STASH-1:0] stash_view;
-
-  always_comb begin
-    stash_view = stash_entries;
-
-    // younger write last
-    rows_fwd   = p3_rows_r;
-    for (int t = 0; t < SUBTABLES; t++) begin
-      if (p9_r.valid && p9_r.enable[t] && (p9_r.idx[t] == p3_r.idx[t])) begin
-        rows_fwd[t] = p9_rows_r[t];
-      end
-      if (p7_r.valid && p7_r.enable[t] && (p7_r.idx[t] == p3_r.idx[t])) begin
-        rows_fwd[t] = p7_rows_r[t];
-      end
-    end
-    p4_rows_nxt = rows_fwd;
-
-    for (int t = 0; t < SUBTABLES; t++) begin
-      for (int w = 0; w < WAYS; w++) begin
-        p4_live_nxt[t*WAYS+w] =
-            is_live(rows_fwd[t][w].valid, rows_fwd[t][w].stamp, p3_r.tick, i_cfg_forget);
-        p4_match_nxt[t*WAYS+w] = p4_live_nxt[t*WAYS+w] && (rows_fwd[t][w].sa == p3_r.sa) &&
-            (rows_fwd[t][w].seq == p3_r.seq);
-      end
-    end
-    for (int i = 0; i < STASH; i++) begin
-      p4_stash_match_nxt[i] = (i < 32'(stash_count)) &&
-          is_live(stash_view[i].valid, stash_view[i].stamp, p3_r.tick, i_cfg_forget) &&
-          (stash_view[i].sa == p3_r.sa) && (stash_view[i].seq == p3_r.seq);
-    end
-
-    p4_same_key_nxt = p5_r.valid && (p5_r.kind != OP_SWEEP) && (p5_r.sa == p3_r.sa) &&
-        (p5_r.seq == p3_r.seq);
-    for (int t = 0; t < SUBTABLES; t++) begin
-      p4_same_idx_nxt[t] = (p5_r.idx[t] == p3_r.idx[t]);
-    end
-  end
+  assign stash_view = stash_entries;
 
   // Commit of the operation one slot older, in p6 while we are in p4. Its
   // kept mask only adds sent bits, so it reaches the verdict through a few
@@ -458,143 +266,64 @@ module kf_ddt
     stash_merge_bits.sent = commit_kept;
   end
 
-  // Verdict stage (p4): apply the change of the operation in p6, pick the
-  // hit, form the result and choose the insert place for a miss.
+  // Compare (p3) and verdict (p4)
 
-  logic [SUBTABLES*WAYS-1:0] live_now;
-  logic [SUBTABLES*WAYS-1:0] match_now;
-  logic [STASH-1:0] stash_match_now;
-  logic [SUBTABLES*WAYS+STASH-1:0] match;
-  logic [SUBTABLES-1:0] row_taken;
-  logic older_keyed;
-  logic older_live;
-  logic [USED_W-1:0] used;
-  logic [USED_W-1:0] best_used;
-  logic way_found;
-  logic hit_own;
-  mask_t hit_sent;
-
-  always_comb begin
-    older_keyed = p6_change_r.valid && p6_change_r.keyed;
-    older_live  = p6_change_r.live_for_next;
-
-    // rows the older operation writes replace ours
-    p5_rows_nxt = p4_rows_r;
-    for (int t = 0; t < SUBTABLES; t++) begin
-      row_taken[t] = p6_r.valid && p6_r.enable[t] && p4_same_idx_r[t];
-      if (row_taken[t]) begin
-        p5_rows_nxt[t] = p7_rows_nxt[t];
-      end
-    end
-
-    // Only the way that operation wrote can change liveness. A sweep clears
-    // ways that are already dead.
-    live_now  = p4_live_r;
-    match_now = p4_match_r;
-    if (older_keyed && !p6_change_r.in_stash && row_taken[p6_change_r.sub]) begin
-      live_now[32'(p6_change_r.sub)*WAYS+32'(p6_change_r.way)] = older_live;
-    end
-
-    // stash entries above a removed one moved down by one
-    stash_match_now = p4_stash_match_r;
-    if (p6_change_r.valid && p6_change_r.shift) begin
-      for (int i = 0; i < STASH; i++) begin
-        if (i >= 32'(p6_change_r.shift_from)) begin
-          stash_match_now[i] = (i < STASH - 1) ? p4_stash_match_r[(i+1)%STASH] : 1'b0;
-        end
-      end
-    end
-
-    // The same key as the older operation can only meet the entry it left
-    match = {stash_match_now, match_now};
-    if (older_keyed && p4_same_key_r) begin
-      match = '0;
-      if (older_live && p6_change_r.in_stash) begin
-        match[SUBTABLES*WAYS+32'(p6_change_r.slot)] = 1'b1;
-      end else if (older_live) begin
-        match[32'(p6_change_r.sub)*WAYS+32'(p6_change_r.way)] = 1'b1;
-      end
-    end
-
-    p5_verdict_nxt = '0;
-    hit_own = 1'b0;
-    hit_sent = '0;
-    used = '0;
-    way_found = 1'b0;
-
-    // first hit, sets before the stash
-    for (int t = 0; t < SUBTABLES; t++) begin
-      for (int w = 0; w < WAYS; w++) begin
-        if (match[t*WAYS+w] && !p5_verdict_nxt.hit) begin
-          p5_verdict_nxt.hit = 1'b1;
-          p5_verdict_nxt.sub = SUB_W'(t);
-          p5_verdict_nxt.way = WAY_W'(w);
-          hit_own = p4_rows_r[t][w].own;
-          hit_sent = p4_rows_r[t][w].sent;
-        end
-      end
-    end
-    for (int i = 0; i < STASH; i++) begin
-      if (match[SUBTABLES*WAYS+i] && !p5_verdict_nxt.hit) begin
-        p5_verdict_nxt.hit = 1'b1;
-        p5_verdict_nxt.in_stash = 1'b1;
-        p5_verdict_nxt.slot = SLOT_W'(i);
-        hit_own = stash_view[i].own;
-        hit_sent = stash_view[i].sent;
-      end
-    end
-    if (older_keyed && p4_same_key_r) begin
-      hit_own  = p6_change_r.entry.own;
-      hit_sent = p6_change_r.entry.sent | commit_kept;
-    end
-
-    // result
-    if (p5_verdict_nxt.hit && hit_own) begin
-      p5_verdict_nxt.own  = 1'b1;
-      p5_verdict_nxt.dest = '0;
-    end else if (p5_verdict_nxt.hit) begin
-      p5_verdict_nxt.dup  = 1'b1;
-      p5_verdict_nxt.dest = p4_r.dest & ~hit_sent;
-    end else begin
-      p5_verdict_nxt.dest = p4_r.dest;
-    end
-
-    // emptiest candidate set, lowest sub-table on a tie, else the stash
-    best_used = USED_W'(WAYS);
-    if (!p5_verdict_nxt.hit) begin
-      p5_verdict_nxt.in_stash = 1'b1;
-      for (int t = 0; t < SUBTABLES; t++) begin
-        used = '0;
-        for (int w = 0; w < WAYS; w++) begin
-          used = used + USED_W'(live_now[t*WAYS+w]);
-        end
-        if (used < best_used) begin
-          best_used = used;
-          p5_verdict_nxt.in_stash = 1'b0;
-          p5_verdict_nxt.sub = SUB_W'(t);
-          way_found = 1'b0;
-          for (int w = 0; w < WAYS; w++) begin
-            if (!way_found && !live_now[t*WAYS+w]) begin
-              way_found = 1'b1;
-              p5_verdict_nxt.way = WAY_W'(w);
-            end
-          end
-        end
-      end
-    end
-
-    // the sweep clears expired ways in all four rows
-    if (p4_r.kind == OP_SWEEP) begin
-      p5_verdict_nxt = '0;
-      for (int t = 0; t < SUBTABLES; t++) begin
-        for (int w = 0; w < WAYS; w++) begin
-          if (!live_now[t*WAYS+w]) begin
-            p5_rows_nxt[t][w].valid = 1'b0;
-          end
-        end
-      end
-    end
-  end
+  kf_ddt_match #(
+      .NUM_PORTS(NUM_PORTS),
+      .SETS     (SETS),
+      .STASH    (STASH)
+  ) u_match (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_cfg_forget     (i_cfg_forget),
+      .i_p3_sa          (p3_r.sa),
+      .i_p3_seq         (p3_r.seq),
+      .i_p3_tick        (p3_r.tick),
+      .i_p3_idx         (p3_r.idx),
+      .i_p3_rows        (p3_rows_r),
+      .i_p5_valid       (p5_r.valid),
+      .i_p5_kind        (p5_r.kind),
+      .i_p5_sa          (p5_r.sa),
+      .i_p5_seq         (p5_r.seq),
+      .i_p5_idx         (p5_r.idx),
+      .i_p7_valid       (p7_r.valid),
+      .i_p7_enable      (p7_r.enable),
+      .i_p7_idx         (p7_r.idx),
+      .i_p7_rows        (p7_rows_r),
+      .i_p9_valid       (p9_r.valid),
+      .i_p9_enable      (p9_r.enable),
+      .i_p9_idx         (p9_r.idx),
+      .i_p9_rows        (p9_rows_r),
+      .i_stash_entries  (stash_entries),
+      .i_stash_count    (stash_count),
+      .i_p4_valid       (p4_r.valid),
+      .i_p4_kind        (p4_r.kind),
+      .i_p4_dest        (p4_r.dest),
+      .i_p6_valid       (p6_change_r.valid),
+      .i_p6_keyed       (p6_change_r.keyed),
+      .i_p6_in_stash    (p6_change_r.in_stash),
+      .i_p6_live        (p6_change_r.live_for_next),
+      .i_p6_sub         (p6_change_r.sub),
+      .i_p6_way         (p6_change_r.way),
+      .i_p6_slot        (p6_change_r.slot),
+      .i_p6_shift       (p6_change_r.shift),
+      .i_p6_shift_from  (p6_change_r.shift_from),
+      .i_p6_own         (p6_change_r.entry.own),
+      .i_p6_sent        (p6_change_r.entry.sent),
+      .i_p6_kept        (commit_kept),
+      .i_p6_write_valid (p6_r.valid),
+      .i_p6_write_enable(p6_r.enable),
+      .i_p6_rows        (p7_rows_nxt),
+      .o_p5_rows        (p5_rows_r),
+      .o_p5_hit         (p5_verdict_r.hit),
+      .o_p5_in_stash    (p5_verdict_r.in_stash),
+      .o_p5_sub         (p5_verdict_r.sub),
+      .o_p5_way         (p5_verdict_r.way),
+      .o_p5_slot        (p5_verdict_r.slot),
+      .o_p5_own         (p5_verdict_r.own),
+      .o_p5_dup         (p5_verdict_r.dup),
+      .o_p5_dest        (p5_verdict_r.dest)
+  );
 
   // Update stage (p5): the result is out and the new row or stash entry is
   // formed without the kept mask, which is merged one cycle later in p6.
@@ -702,10 +431,10 @@ module kf_ddt
   // operations issue on even cycles only
   always_comb begin
     for (int t = 0; t < SUBTABLES; t++) begin
-      ram_we_nxt[t] = init_active_r || (p7_r.valid && p7_r.enable[t]);
+      ram_we_nxt[t] = init_active || (p7_r.valid && p7_r.enable[t]);
       ram_en_nxt[t] = ram_we_nxt[t] || issue_op.valid;
-      if (init_active_r) begin
-        ram_addr_nxt[t] = init_row_r;
+      if (init_active) begin
+        ram_addr_nxt[t] = init_row;
       end else if (p7_r.valid && p7_r.enable[t]) begin
         ram_addr_nxt[t] = p7_r.idx[t];
       end else begin
@@ -718,16 +447,6 @@ module kf_ddt
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tick_cnt_r <= '0;
-      tick_r <= '0;
-      tick_pulse_r <= 1'b0;
-      init_active_r <= 1'b1;
-      init_row_r <= '0;
-      done_r <= 1'b0;
-      phase_r <= 1'b0;
-      gap_r <= '0;
-      lkp_ready_r <= 1'b0;
-      sweep_row_r <= '0;
       p1_r.valid <= 1'b0;
       p2_r.valid <= 1'b0;
       p3_r.valid <= 1'b0;
@@ -742,16 +461,6 @@ module kf_ddt
       ram_we_r <= '0;
       o_evt_overflow <= 1'b0;
     end else begin
-      tick_cnt_r <= tick_cnt_nxt;
-      tick_r <= tick_nxt;
-      tick_pulse_r <= tick_pulse_nxt;
-      init_active_r <= init_active_nxt;
-      init_row_r <= init_row_nxt;
-      done_r <= done_nxt;
-      phase_r <= phase_nxt;
-      gap_r <= gap_nxt;
-      lkp_ready_r <= lkp_ready_nxt;
-      sweep_row_r <= sweep_row_nxt;
       p1_r.valid <= issue_op.valid;
       p2_r.valid <= p1_r.valid;
       p3_r.valid <= p2_r.valid;
@@ -791,14 +500,6 @@ module kf_ddt
       p4_r.kind, p4_r.sa, p4_r.seq, p4_r.link, p4_r.dest, p4_r.tick, p4_r.idx
     };
     p3_rows_r <= ram_rdata;
-    p4_rows_r <= p4_rows_nxt;
-    p4_match_r <= p4_match_nxt;
-    p4_live_r <= p4_live_nxt;
-    p4_stash_match_r <= p4_stash_match_nxt;
-    p4_same_key_r <= p4_same_key_nxt;
-    p4_same_idx_r <= p4_same_idx_nxt;
-    p5_rows_r <= p5_rows_nxt;
-    p5_verdict_r <= p5_verdict_nxt;
     {p6_change_r.lookup, p6_change_r.keyed, p6_change_r.in_stash, p6_change_r.removed,
  p6_change_r.live_for_next,
      p6_change_r.sub, p6_change_r.way, p6_change_r.slot, p6_change_r.shift,
@@ -824,7 +525,7 @@ module kf_ddt
     p7_rows_r <= p7_rows_nxt;
     p8_r.enable <= p7_r.enable;
     p8_r.idx <= p7_r.idx;
-    p8_rows_r <= init_active_r ? '0 : p7_rows_r;
+    p8_rows_r <= init_active ? '0 : p7_rows_r;
     p9_r.enable <= p8_r.enable;
     p9_r.idx <= p8_r.idx;
     p9_rows_r <= p8_rows_r;
@@ -833,9 +534,6 @@ module kf_ddt
 
   // Outputs
 
-  assign o_tick = tick_pulse_r;
-  assign o_init_done = done_r;
-  assign o_lkp_ready = lkp_ready_r;
   assign o_res_valid = p5_r.valid && (p5_r.kind == OP_LOOKUP);
   assign o_res_dest = p5_verdict_r.dest;
   assign o_res_dup = p5_verdict_r.dup;
@@ -845,13 +543,8 @@ module kf_ddt
 `ifndef SYNTHESIS
   logic unused_ok;
   // p5 keeps the whole op for simplicity, some fields are not read there
-  assign unused_ok = ^{own_fifo_count, p5_r.dest};
+  assign unused_ok = ^p5_r.dest;
 
-  a_lookup_on_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lkp_valid |-> o_lkp_ready);
-  a_ready_after_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_lkp_ready || o_own_ready) |-> o_init_done);
   a_commit_follows_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res_valid |=> i_cmt_valid);
   a_commit_has_result :
@@ -862,16 +555,9 @@ module kf_ddt
     i_cmt_valid |-> ((i_cmt_kept & ~p6_change_r.dest) == '0));
   a_read_write_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(p1_r.valid && p8_r.valid));
-  a_one_live_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (p4_r.valid && (p4_r.kind != OP_SWEEP)) |-> $onehot0(
-      match
-  ));
   a_own_result_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_res_valid && o_res_own |-> (o_res_dest == '0) && !o_res_dup);
-  a_sweep_gap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) forced && slot |-> take_sweep);
   a_forget_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_init_done |-> i_cfg_forget <= 8'd253);
 `endif

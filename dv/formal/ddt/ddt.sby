@@ -8,7 +8,7 @@ depth 20
 abc bmc3
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL kf_tm_pkg.sv kf_fifo.sv kf_ram_1p.sv kf_ddt_hash.sv kf_ddt_stash.sv kf_ddt.sv kf_ddt_once_check.sv ddt_formal.sv --top ddt_formal
+read_slang -D SYNTHESIS -D FORMAL kf_tm_pkg.sv kf_fifo.sv kf_ram_1p.sv kf_ddt_pkg.sv kf_ddt_hash.sv kf_ddt_stash.sv kf_ddt_issue.sv kf_ddt_match.sv kf_ddt.sv kf_ddt_once_check.sv ddt_formal.sv --top ddt_formal
 prep -top ddt_formal
 memory_map
 opt -fast
@@ -17,8 +17,11 @@ opt -fast
 rtl/common/kf_tm_pkg.sv
 rtl/common/kf_fifo.sv
 rtl/common/kf_ram_1p.sv
+rtl/ddt/kf_ddt_pkg.sv
 rtl/ddt/kf_ddt_hash.sv
 rtl/ddt/kf_ddt_stash.sv
+rtl/ddt/kf_ddt_issue.sv
+rtl/ddt/kf_ddt_match.sv
 rtl/ddt/kf_ddt.sv
 dv/formal/ddt/kf_ddt_once_check.sv
 dv/formal/ddt/ddt_formal.sv

@@ -114,8 +114,6 @@ column is the requirement.
   descriptor merge) have since been pipelined and meet 12.5 ns in unit-level
   estimates with buffering, but the full-size synthesis has not been run
   again (`doc/synthesis.rst`).
-- `kf_ddt.sv` has about 880 lines, past the 600-line split guideline; its
-  compare and verdict stages should move into a module of their own.
 - `make pnr` (layout, and the gate-level test from X) does not exist yet.
 - Mutant m27 survives. It corrupts the dynamic threshold for the one cycle
   after a shared-pool credit, which no top-level test can time; it needs a
