@@ -24,10 +24,10 @@ HEAD_SIZE = RESET_VALUES[rm.HEAD_SIZE]
 GUARANTEED = RESET_VALUES[rm.GUAR_SIZE + 4 * 6]
 WIRE_OVERHEAD = 24
 BYTE_CYCLES = 8 / 12.5
-MAX_FRAME = 1524
-# Our egress port is held to the partner's reaction time of the headroom rule (480 byte
-# times). A frame of a paused class may start that long after the pause, none later.
-REACTION_CYCLES = 308
+MAX_FRAME = RESET_VALUES[rm.MAX_LEN]
+# Frames an egress port has picked when a pause rises are still sent: the frame being read
+# from the buffer and the frames whose words wait in the four-word egress FIFO.
+EGRESS_FIFO_BYTES = 4 * 32
 
 # Wire priority of GOOSE (class 6) and SV (class 5) per edge port, and whether the partner
 # tags them. Port 1 carries both on priorities that differ from their class.
@@ -314,33 +314,62 @@ def partner_problems(bench, load, ports):
     return problems
 
 
+def picked_before_rise(out, on, off, paused):
+    """Frames of a paused class that start after a pause rises at on must have been picked
+    before it. The port picks a frame only once the one before it is read completely, so
+    every frame that starts between the rise and such a frame sat whole in the egress FIFO at
+    the rise, and together they hold at most its 128 bytes. The frame on the wire at the
+    rise (started at or before on) is not counted. Returns the frames that break this, the
+    paused frames that started after the rise, the most bytes ahead of one of them, and the
+    bytes the port sent in the span."""
+    position = bisect.bisect_right([rx.first for rx in out], on)
+    wrong = []
+    picked = []
+    most = 0
+    ahead = 0
+    for rx in out[position:]:
+        if rx.first >= off:
+            break
+        if paused(rx):
+            if ahead > EGRESS_FIFO_BYTES:
+                wrong.append(rx)
+            else:
+                picked.append(rx)
+                most = max(most, ahead)
+        ahead += len(rx.data)
+    return wrong, picked, most, ahead
+
+
 def egress_pause_problems(bench, load, port, end):
-    """No frame of a class whose wire priority the egress partner pauses starts later than
-    the reaction time after the pause is set. Returns the problems and the number of pause
-    spans long enough to check, and the latest start of a paused class seen after a pause."""
+    """No frame of a class whose wire priority the egress partner pauses starts after the
+    pause rises unless the port had picked it before. Returns the problems, the pause spans
+    in which the port sent more than its FIFO held, the paused frames that started after a
+    rise and the most bytes ahead of one of them."""
     log = bench.log
     problems = []
     states = [(cycle, mask) for cycle, which, mask in log.pause_state if which == port]
     out = sent_frames(log, port)
+    classes = {}
+    for rx in out:
+        source, cls = load.cls[rx.data]
+        classes[rx.data] = cls if cls is not None else bench.model.classify(source, rx.data)[2]
     checked = 0
-    latest = 0
+    late = 0
+    most = 0
     for prio in range(rm.NUM_CLASSES):
+        def paused(rx):
+            return bench.model.pfc_map(port, classes[rx.data]) >> prio & 1
+
         for on, off in pause_intervals(states, prio, end):
-            checked += off - on > REACTION_CYCLES
-            for rx in out:
-                if not on <= rx.first < off:
-                    continue
-                source, cls = load.cls[rx.data]
-                if cls is None:
-                    cls = bench.model.classify(source, rx.data)[2]
-                if not bench.model.pfc_map(port, cls) >> prio & 1:
-                    continue
-                latest = max(latest, rx.first - on)
-                if rx.first >= on + REACTION_CYCLES:
-                    problems.append(f"port {port}: class {cls} frame started at {rx.first}, "
-                                    f"priority {prio} paused since {on}")
-                    break
-    return problems, checked, latest
+            wrong, picked, ahead, sent = picked_before_rise(out, on, off, paused)
+            checked += sent > EGRESS_FIFO_BYTES
+            late += len(picked)
+            most = max(most, ahead)
+            for rx in wrong[:1]:
+                problems.append(f"port {port}: class {classes[rx.data]} frame started at "
+                                f"{rx.first}, priority {prio} paused since {on}, with more "
+                                f"than {EGRESS_FIFO_BYTES} bytes sent ahead of it")
+    return problems, checked, late, most
 
 
 def arrival_after_xoff(bench, load, pairs):
@@ -403,13 +432,13 @@ def test_sustained_oversubscription():
     problems += counted
     problems += pause_problems(bench, marks, PAIRS)
     problems += partner_problems(bench, load, SOURCES)
-    egress, checked, latest = egress_pause_problems(bench, load, EGRESS, log.done)
+    egress, checked, late, ahead = egress_pause_problems(bench, load, EGRESS, log.done)
     problems += egress
     best_effort = sum(len(load.sent(port, lossless=False)) for port in SOURCES)
     if sum(missing.values()) == 0:
         problems.append("no best-effort drop, so port 3 was never oversubscribed")
     if checked == 0:
-        problems.append("no egress pause lasted past the reaction time")
+        problems.append("the egress port never sent past its FIFO during a pause")
 
     worst = arrival_after_xoff(bench, load, PAIRS)
     for (port, cls), most in worst.items():
@@ -425,7 +454,8 @@ def test_sustained_oversubscription():
            f"{100.0 * (best_effort - sum(missing.values())) / best_effort:.1f}", "%")
     figure("pfc_sustained_pause_episodes", episodes, "per pair")
     figure("pfc_sustained_egress_pauses_checked", checked, "spans")
-    figure("pfc_sustained_egress_latest_paused_start", latest, "cycles after the pause")
+    figure("pfc_sustained_egress_paused_starts_after_rise", late, "frames")
+    figure("pfc_sustained_egress_most_bytes_ahead", ahead, "bytes")
     figure("pfc_sustained_largest_cells_after_xoff", max(worst.values()), "cells")
     figure("pfc_sustained_head_pair", HEAD_PAIR, "cells")
     assert not problems, "\n".join(problems[:40])
@@ -433,8 +463,9 @@ def test_sustained_oversubscription():
 
 @pytest.mark.long
 def test_late_partner_drops_lossless():
-    """The same load with a partner that reacts three times later than the headroom covers.
-    Lossless frames must be dropped, and each drop counted for its class and source."""
+    """The same load with partners that take three response delays to react, far past what
+    HEAD_PAIR covers. Lossless frames must be dropped, and each drop counted for its class
+    and source."""
     bench, load, marks = run_oversubscribed("pfc_late_partner", 11, 3 * rm.PARTNER_DELAY,
                                             best_effort=500, lossless=500, ring_bursts=2)
     problems = list(bench.problems) + bench.log.run_problems()
@@ -491,10 +522,18 @@ def test_multicast_one_partner_pauses():
     goose = [data for data in load.sent(0, lossless=True) if load.cls[data][1] == 6]
     arrived = {bench.stim.frame(0, record.index).data: record.last
                for record in log.txq if record.port == 0}
-    on_five = [rx for rx in sent_frames(log, 5) if rx.data in set(goose)]
-    during = [rx for rx in on_five if paused_at + REACTION_CYCLES <= rx.first < released_at]
-    if during:
-        problems.append(f"port 5 started {len(during)} GOOSE copies while priority 6 was paused")
+    goose_set = set(goose)
+    on_five = [rx for rx in sent_frames(log, 5) if rx.data in goose_set]
+    states = [(cycle, mask) for cycle, which, mask in log.pause_state if which == 5]
+    spans = pause_intervals(states, 6, log.done)
+    if len(spans) != 1:
+        problems.append(f"priority 6 of port 5 paused in {spans}")
+    for on, off in spans:
+        wrong, _, _, _ = picked_before_rise(sent_frames(log, 5), on, off,
+                                            lambda rx: rx.data in goose_set)
+        if wrong:
+            problems.append(f"port 5 started {len(wrong)} GOOSE copies that it had not picked "
+                            f"before priority 6 was paused at {on}")
     held = [data for data in goose if paused_at < arrived[data] < released_at]
     after = [rx.data for rx in on_five if rx.first >= released_at]
     if not held or not set(held) <= set(after):
@@ -525,40 +564,67 @@ def test_multicast_one_partner_pauses():
 
 # Headroom sizing at its limits
 
-def worst_case_pattern(delay):
-    """Sizes that put the most cells into headroom after XOFF: 129-byte frames (two cells
-    each) back to back from the first cell on, a 60-byte frame if it still starts in time,
-    and a maximum-size frame started just before the partner stops."""
-    sizes = []
-    elapsed = 0.0
-    while elapsed + wire_time(129) < delay:
-        sizes.append(129)
-        elapsed += wire_time(129)
-    while elapsed + wire_time(60) < delay:
-        sizes.append(60)
-        elapsed += wire_time(60)
-    sizes.append(MAX_FRAME)
-    return sizes
+def wire_bytes(size):
+    return size + WIRE_OVERHEAD
 
 
-def max_size_pattern(delay):
-    sizes = []
-    elapsed = 0.0
-    while elapsed < delay:
-        sizes.append(MAX_FRAME)
-        elapsed += wire_time(MAX_FRAME)
-    return sizes
+def densest_pattern(delay_bytes):
+    """Sizes that put the most cells into one pair after XOFF. The partner sends back to back
+    from the frame that takes the first headroom cell and may start a frame until the
+    response delay ends. Every frame is charged whole cells, so the frames ahead of the last
+    one are a knapsack over wire time, and the last one is a maximum-size frame. The smallest
+    frame of each cell count is enough: 60 bytes for one cell, then 129, 257 and so on.
+    Of equally dense patterns the shortest is kept."""
+    choices = [rm.MIN_LEN] + [rm.CELL_BYTES * count + 1 for count in range(1, cells(MAX_FRAME))]
+    best = [(0, 0, ())] * delay_bytes
+    for span in range(delay_bytes):
+        for size in choices:
+            if wire_bytes(size) <= span:
+                count, less_wire, sizes = best[span - wire_bytes(size)]
+                option = (count + cells(size), less_wire - wire_bytes(size), sizes + (size,))
+                if option[:2] > best[span][:2]:
+                    best[span] = option
+    # The last frame starts at most one byte time before the delay ends
+    return sorted(best[delay_bytes - 1][2], reverse=True) + [MAX_FRAME]
 
 
-PATTERNS = {"worst": worst_case_pattern, "max": max_size_pattern}
-WORST_DEMAND = sum(cells(size) for size in worst_case_pattern(rm.PARTNER_DELAY))
+def max_size_pattern(delay_bytes):
+    starts = range(0, delay_bytes, wire_bytes(MAX_FRAME))
+    return [MAX_FRAME] * len(starts)
+
+
+def pattern_cells(sizes):
+    return sum(cells(size) for size in sizes)
+
+
+def one_cell_more_pattern(delay_bytes):
+    """The densest pattern of the shortest longer delay that holds one more cell. The partner
+    counts its delay from the rise of the request, which comes some cycles after the first
+    frame started, so it may send this pattern and still keep to the delay. Either way no
+    lossless frame may be lost."""
+    demand = pattern_cells(densest_pattern(delay_bytes))
+    extra = 1
+    while pattern_cells(densest_pattern(delay_bytes + extra)) == demand:
+        extra += 1
+    return densest_pattern(delay_bytes + extra)
+
+
+PATTERNS = {"worst": densest_pattern, "max": max_size_pattern, "more": one_cell_more_pattern}
+WORST_DEMAND = pattern_cells(densest_pattern(rm.RESPONSE_BYTE_TIMES))
 LIMIT_CASES = [
-    ("worst", HEAD_PAIR, False),
-    ("worst", HEAD_PAIR - 1, True),
-    ("max", HEAD_PAIR, False),
     ("worst", WORST_DEMAND, False),
     ("worst", WORST_DEMAND - 1, True),
+    ("max", WORST_DEMAND, False),
+    ("more", WORST_DEMAND, False),
 ]
+
+
+def test_headroom_reset_values():
+    """HEAD_PAIR resets to the densest arrival within the response delay, and HEAD_SIZE to
+    that for each of the sixteen edge pairs."""
+    assert densest_pattern(rm.RESPONSE_BYTE_TIMES) == [129] * 27 + [60, MAX_FRAME]
+    assert HEAD_PAIR == WORST_DEMAND
+    assert HEAD_SIZE == len(EDGE_PAIRS) * WORST_DEMAND
 
 
 class HeadroomRun:
@@ -646,19 +712,24 @@ class HeadroomRun:
 @pytest.mark.parametrize("pattern,head_pair,drops", LIMIT_CASES,
                          ids=[f"{case[0]}-{case[1]}" for case in LIMIT_CASES])
 def test_headroom_limit(pattern, head_pair, drops):
-    """The partners send the pattern at line rate from the first headroom cell on. A drop is
-    expected exactly when the pattern's cells exceed HEAD_PAIR."""
-    if head_pair == HEAD_PAIR:
-        assert 2 * rm.NUM_EDGE * head_pair == HEAD_SIZE
+    """The partners send the pattern at line rate from the first headroom cell on and keep
+    to the response delay. A drop is expected only when HEAD_PAIR is below the densest
+    arrival within that delay."""
     run = HeadroomRun(f"pfc_headroom_{pattern}_{head_pair}",
-                      PATTERNS[pattern](rm.PARTNER_DELAY), head_pair)
+                      PATTERNS[pattern](rm.RESPONSE_BYTE_TIMES), head_pair)
     bench, load, log = run.bench, run.load, run.bench.log
-    other = {pair: run.received[pair] for pair in EDGE_PAIRS if run.received[pair] != run.demand}
+    # A partner that keeps to the delay may hold the last frame of the longer pattern
+    allowed = {run.demand}
+    if pattern == "more":
+        allowed.add(run.demand - cells(MAX_FRAME))
+    other = {pair: run.received[pair] for pair in EDGE_PAIRS if run.received[pair] not in allowed}
     if other:
-        bench.problems.append(f"pairs that received other than the pattern's {run.demand} cells "
-                              f"before the release: {other}")
+        bench.problems.append(f"pairs that received other than {sorted(allowed)} cells before "
+                              f"the release: {other}")
 
     # Pause follows the first headroom cell as closely as in the single-burst review case
+    lags = []
+    windows = []
     for port, cls in EDGE_PAIRS:
         first = min((record for record in log.txq if record.port == port
                      and load.cls[bench.stim.frame(port, record.index).data][1] == cls),
@@ -668,16 +739,30 @@ def test_headroom_limit(pattern, head_pair, drops):
         if not rises or rises[0] > first.last + LATENCY_LIMIT:
             bench.problems.append(f"pair ({port}, {cls}) paused at {rises[:1]}, first frame in "
                                   f"{first.first} to {first.last}")
+            continue
+        stops = [cycle for cycle, which, mask in log.partner_view
+                 if which == port and mask >> WIRE[port][cls] & 1 and cycle >= rises[0]]
+        if not stops:
+            bench.problems.append(f"partner of port {port} never saw the pause of class {cls}")
+            continue
+        lags.append(rises[0] - first.first)
+        windows.append(stops[0] - first.first)
     if drops and run.lost == 0:
         bench.problems.append(f"no lossless drop with HEAD_PAIR {head_pair}")
     if not drops and run.lost:
         bench.problems.append(f"{run.lost} lossless frames dropped with HEAD_PAIR {head_pair} "
                               f"and {run.demand} cells arriving per pair after XOFF")
     name = f"pfc_headroom_{pattern}_{head_pair}"
-    figure(f"{name}_cells_after_xoff", run.demand, "cells per pair")
+    figure(f"{name}_cells_after_xoff", sorted(set(run.received.values())), "cells per pair")
     figure(f"{name}_largest_pair_use", max(run.snapshot.values()), "cells")
     figure(f"{name}_cells_held", run.used, "cells")
     figure(f"{name}_lossless_dropped", run.lost, "frames")
+    if lags:
+        figure(f"{name}_pause_after_first_frame_start", f"{min(lags)} to {max(lags)}", "cycles")
+        window = max(windows)
+        densest = pattern_cells(densest_pattern(int(window / BYTE_CYCLES)))
+        figure(f"{name}_partner_window", window, "cycles from the first frame's start")
+        figure(f"{name}_densest_in_partner_window", densest, "cells")
     bench.finish()
 
 
@@ -685,8 +770,8 @@ def test_pause_on_unmapped_priority_is_not_heard():
     """The partner of port 1 sends its GOOSE on priority 3 while PFC_MAP names priority 4 for
     class 6. It never stops, so that pair alone overruns its headroom. This is what a pause
     request on the wrong wire priority looks like in the other tests."""
-    run = HeadroomRun("pfc_unmapped_priority", max_size_pattern(rm.PARTNER_DELAY), HEAD_PAIR,
-                      tail=20, partner_prio={(1, 6): 3})
+    run = HeadroomRun("pfc_unmapped_priority", max_size_pattern(rm.RESPONSE_BYTE_TIMES),
+                      HEAD_PAIR, tail=20, partner_prio={(1, 6): 3})
     bench = run.bench
     dropped = {port: bench.model.counters[port]["DROP_ADMIT"] for port in range(rm.NUM_EDGE)}
     if bench.model.drop_class[6] == 0 or bench.model.drop_class[5]:
