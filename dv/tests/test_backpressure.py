@@ -15,9 +15,11 @@ from kf_model import TmModel  # noqa: E402
 SIZES = (60, 61, 63, 64, 65, 100, 127, 128, 129, 255, 256, 257, 512, 1000, 1500, 1518, 1524)
 GOOSE = 0x88B8
 
-# Cells stored at once stay well inside what the shared pool and the dynamic threshold at
-# alpha 1 hold for one queue (queue + shared use below 1,056), so no frame may be dropped.
-BURST_CELLS = 380
+# Cells stored at once stay inside what the shared pool and the dynamic threshold at alpha 1
+# hold for one queue (queue and shared use together below the reset SHARED_SIZE of 720), so
+# no frame may be dropped.
+BURST_CELLS = 340
+assert 2 * BURST_CELLS < rm.global_registers()[rm.SHARED_SIZE].reset
 
 
 def cells(size):

@@ -214,16 +214,17 @@ def test_headroom_pause_holds(bench):
 
 def test_multicast_seven_paused(bench):
     # A GOOSE burst to ports 1 to 9 with ports 1 to 7 paused: 60 cells against a shared
-    # pool of 16 and a headroom cap of 46 for the pair.
+    # pool of 16 and the reset headroom cap for the pair.
     source = 0
     paused = range(1, 8)
+    head_pair = rm.global_registers()[rm.HEAD_PAIR].reset
     bench.cfg(rm.SHARED_SIZE, 16)
     pausing(bench, source)
     bench.wait(400)
     for port in paused:
         bench.pause(port, 0x40)
     burst = [frames.goose(300, source, number) for number in range(20)]
-    assert len(burst) * cells(300) <= 16 + 46
+    assert len(burst) * cells(300) <= 16 + head_pair
     for data in burst:
         bench.tx(source, data, 0x3FE)
     bench.sync()

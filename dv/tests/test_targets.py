@@ -173,12 +173,15 @@ def test_line_rate_random_mix(bench, seed):
 
 # Target 2: one egress oversubscribed 9 to 1, lossless bursts from edge and ring ports
 
+# Bursts up to the budget: HEAD_PAIR for a pausing pair, the class's guaranteed pool for a
+# ring port, both at their reset values
+RESETS = {addr: field.reset for addr, field in rm.global_registers().items()}
 GOOSE_SIZE = 300
-EDGE_BURST = 15
-RING_BURST = 10
+EDGE_BURST = RESETS[rm.HEAD_PAIR] // cells(GOOSE_SIZE)
+RING_BURST = RESETS[rm.GUAR_SIZE + 4 * 6] // cells(GOOSE_SIZE)
 
 
-@pytest.mark.parametrize("shared", [1056, 120])
+@pytest.mark.parametrize("shared", [RESETS[rm.SHARED_SIZE], 120])
 def test_oversubscribed_lossless_bursts(shared):
     """Nine ports flood port 3 with best effort at line rate while port 3 sends at about
     1 Gb/s. Edge ports 0 to 2 (pause enabled) and ring port 8 add GOOSE bursts within their
@@ -189,7 +192,6 @@ def test_oversubscribed_lossless_bursts(shared):
     edge_lossless = (0, 1, 2)
     ring = 8
     sources = [port for port in range(rm.NUM_PORTS) if port != egress]
-    assert EDGE_BURST * cells(GOOSE_SIZE) <= 46 and RING_BURST * cells(GOOSE_SIZE) <= 32
 
     stim = sim.Stim()
     stim.cfg(rm.SHARED_SIZE, shared)
