@@ -84,9 +84,12 @@ Test plan
      - targets 1, 2 and 4, each printing its measured figure
    * - ``test_pfc.py``
      - target 2 with the pause loop closed: sustained 9-to-1 oversubscription
-       with pausing partners, a partner too late for the headroom, a lossless
-       multicast with one destination paused, headroom sizing at its limits,
-       a partner sending on a priority the map does not name
+       with pausing partners and an egress port that starts no paused frame
+       it had not picked before the pause, a partner too late for the
+       headroom, a lossless multicast with one destination paused, headroom
+       sizing at its limits with the densest arrival of the response delay,
+       also counted from the rise of the request, a partner sending on a
+       priority the map does not name
    * - ``test_review.py``, ``test_corner.py``
      - the design review cases and the corner cases of the requirements
    * - ``tb_buf``
