@@ -278,15 +278,18 @@ that bit of ``o_pause_req`` rises, finishes the frame it has already started,
 and starts frames of the priority again 2,736 cycles after the bit falls.
 Frames of priorities that are not paused keep flowing in the meantime.
 
-Every frame is charged whole cells, so the densest arrival is not the longest
-frame but the 129-byte one, which takes two cells for 153 byte times on the
-wire. In the worst case the partner sends 27 such frames and one 60-byte frame
-within the response delay and then starts a maximum-size frame (12 cells)
-just before it ends. That is 67 cells, the reset value of ``HEAD_PAIR``.
-``HEAD_SIZE`` resets to 1,072, which is 67 cells for each of sixteen pairs
-(eight edge ports, two lossless classes), and ``SHARED_SIZE`` to 720, what is
-left of the 2,048 cells after eight guaranteed pools of 32. The burst budget
-for lossless traffic is the class's guaranteed pool for frames that cannot be
+While cells are free, the request rises at most 40 cycles (63 byte times)
+after the first byte of the cell that puts the pair into XOFF has arrived.
+Counted from the start of that cell the partner can thus start frames for
+4,338 byte times. Every frame is charged
+whole cells, so the densest arrival is not the longest frame but the 129-byte
+one, which takes two cells for 153 byte times on the wire. In the worst case
+the partner sends 28 such frames and then starts a maximum-size frame (12
+cells) just before its time is up. That is 68 cells, the reset value of
+``HEAD_PAIR``. ``HEAD_SIZE`` resets to 1,088, which is 68 cells for each of
+sixteen pairs (eight edge ports, two lossless classes), and ``SHARED_SIZE`` to
+704, what is left of the 2,048 cells after eight guaranteed pools of 32. The
+burst budget for lossless traffic is the class's guaranteed pool for frames that cannot be
 paused and ``HEAD_PAIR`` per pair for pausing frames.
 
 Duplicate discard
@@ -736,21 +739,21 @@ Global registers
      - RW
      - CELLS
      - 11:0
-     - 720
+     - 704
      - Shared pool
    * - 0x0A4
      - HEAD_SIZE
      - RW
      - CELLS
      - 11:0
-     - 1072
+     - 1088
      - Headroom pool
    * - 0x0A8
      - HEAD_PAIR
      - RW
      - CELLS
      - 11:0
-     - 67
+     - 68
      - Headroom cap per (port, lossless class) pair
    * - 0x0AC
      - ALPHA

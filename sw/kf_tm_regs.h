@@ -156,19 +156,19 @@
 #define KF_SHARED_SIZE_CELLS_SHIFT           0
 #define KF_SHARED_SIZE_CELLS_WIDTH           12
 #define KF_SHARED_SIZE_CELLS_MASK            0x00000FFFu
-#define KF_SHARED_SIZE_CELLS_RESET           720u
+#define KF_SHARED_SIZE_CELLS_RESET           704u
 
 #define KF_HEAD_SIZE                         0x0A4u
 #define KF_HEAD_SIZE_CELLS_SHIFT             0
 #define KF_HEAD_SIZE_CELLS_WIDTH             12
 #define KF_HEAD_SIZE_CELLS_MASK              0x00000FFFu
-#define KF_HEAD_SIZE_CELLS_RESET             1072u
+#define KF_HEAD_SIZE_CELLS_RESET             1088u
 
 #define KF_HEAD_PAIR                         0x0A8u
 #define KF_HEAD_PAIR_CELLS_SHIFT             0
 #define KF_HEAD_PAIR_CELLS_WIDTH             12
 #define KF_HEAD_PAIR_CELLS_MASK              0x00000FFFu
-#define KF_HEAD_PAIR_CELLS_RESET             67u
+#define KF_HEAD_PAIR_CELLS_RESET             68u
 
 #define KF_ALPHA                             0x0ACu
 #define KF_ALPHA_SHIFT_SHIFT                 0

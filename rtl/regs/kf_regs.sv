@@ -100,9 +100,9 @@ module kf_regs
   localparam logic [7:0] DDT_FORGET_MAX = 8'd253;
   localparam logic [15:0] HOLDOFF_RESET = 16'd254;
   localparam pool_cnt_t GUAR_SIZE_RESET = 12'd32;
-  localparam pool_cnt_t SHARED_SIZE_RESET = 12'd720;
-  localparam pool_cnt_t HEAD_SIZE_RESET = 12'd1072;
-  localparam pool_cnt_t HEAD_PAIR_RESET = 12'd67;
+  localparam pool_cnt_t SHARED_SIZE_RESET = 12'd704;
+  localparam pool_cnt_t HEAD_SIZE_RESET = 12'd1088;
+  localparam pool_cnt_t HEAD_PAIR_RESET = 12'd68;
   localparam logic [2:0] ALPHA_RESET = 3'd3;
   localparam pool_cnt_t XOFF_RESET = 12'd24;
   localparam pool_cnt_t XON_RESET = 12'd16;
