@@ -7,7 +7,7 @@ PYTHON ?= python3
 
 RTL_F := rtl/kf_tm.f
 TOP := kf_tm_top
-UNITS := buf ddt
+UNITS := buf ddt adm
 
 # C++ optimization of simulation builds; the mutant runs build at -O0,
 # which compiles several times faster for their short tests.

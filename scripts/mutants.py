@@ -45,6 +45,7 @@ UNIT_DIRS = ["ing", "ddt", "buf", "adm", "pipe", "que", "egr", "regs"]
 UNIT_TESTS = {
     "buf": "unit:buf",
     "ddt": "unit:ddt",
+    "adm": "unit:adm",
 }
 TOP_TEST = "top:dv/tests"  # a draw names the whole suite; narrow it before the first run
 

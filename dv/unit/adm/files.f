@@ -1,0 +1,1 @@
+dv/unit/adm/tb_adm.sv
