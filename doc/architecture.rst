@@ -81,6 +81,41 @@ Path of a frame
    word. The last release brings the count to zero and the free engine walks
    the chain back onto the free lists.
 
+Admission timing
+----------------
+
+The table gives the timing at the ports of ``kf_admit``, which the unit
+testbench holds the RTL to.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Answer or effect
+   * - Start request (``i_sof_valid``), cycle t
+     - ``o_sof_rsp_valid`` and ``o_sof_admit`` in cycle t + 1
+   * - End decision (``i_eod_valid``), cycle t
+     - ``o_eod_keep`` in cycle t + 1
+   * - Cell request (``i_cell_req``), held until ``i_cell_rsp_valid``
+     - The pool is chosen in some cycle t and the grant shows on
+       ``o_alloc_valid`` in t + 1. The buffer manager answers in t + 2, and the
+       port may hold its request until t + 3 without being granted again
+   * - Dequeue (``i_deq_valid``) or free (``i_credit_valid``), cycle t
+     - Counted by every decision of cycle t + 1 and later
+   * - Change of ``i_cfg`` in cycle t
+     - Used by every decision of cycle t + 2 and later
+   * - Pool choice or free credit for a pause pair, cycle t
+     - ``o_pause_req`` and ``o_evt_pause`` follow by cycle t + 4
+
+A decision here is a start or end decision, or the choice of a pool for a
+cell. Each decision counts every event of the cycles before its own: the
+cells charged by earlier pool choices, the destinations kept by earlier end
+decisions, and every dequeue and free credit. Whether it counts an event of
+its own cycle is free, but it counts each such event whole or not at all.
+For example, with the shared pool full, a start request in the cycle after a
+free credit of shared cells sees the freed room, while one in the same cycle
+may be refused.
+
 Changes from the first plan
 ---------------------------
 

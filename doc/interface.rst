@@ -238,13 +238,15 @@ port has read its metadata.
   the shared pool, or when that destination's queue is below its threshold.
   Destinations not kept are counted in ``TX_DROP`` of that egress port.
 
-Decisions are made one frame at a time in the order of the frame pipeline,
-and each sees the effect of every earlier decision. The shared cells in use
-include the cells of frames still arriving on other ports, so a threshold
-decision depends on what the other ports have received so far. Credits from dequeues and
-frees reach the counters a few cycles after the event. Writes to pool sizes,
-``ALPHA``, ``XOFF`` and ``XON`` take effect for the next decision and never
-change a usage count. A size below its usage only stops new charges.
+Decisions are made one frame at a time in the order of the frame pipeline, and
+each sees the effect of every earlier decision. The shared cells in use include
+the cells of frames still arriving on other ports, so a threshold decision
+depends on what the other ports have received so far. Credits from dequeues and
+frees reach the counters a few cycles after the event. A decision sees each
+charge and each credit whole, so it sees a count from just before it or just
+after it, never a partial or any other value. Writes to pool sizes, ``ALPHA``,
+``XOFF`` and ``XON`` take effect for the next decision and never change a usage
+count. A size below its usage only stops new charges.
 
 Priority flow control
 ~~~~~~~~~~~~~~~~~~~~~

@@ -3,10 +3,10 @@ Verification
 
 The block is checked at the top level against one Python transaction-level
 model, written from the interface specification without reading the RTL. The
-two hardest units, the buffer manager and the duplicate discard table, also
-have testbenches of their own. The duplicate discard protocol was model-checked
-in Murphi before its RTL was written, and SymbiYosys proves the ownership,
-exactly-once and bounded-wait properties at reduced sizes.
+three hardest units, the buffer manager, the duplicate discard table and
+admission, also have testbenches of their own. The duplicate discard protocol
+was model-checked in Murphi before its RTL was written, and SymbiYosys proves
+the ownership, exactly-once and bounded-wait properties at reduced sizes.
 
 How a top-level test runs
 -------------------------
@@ -86,6 +86,29 @@ Test plan
        F + 1 ticks, dropped copy, circulating HSR copies, own frames, stash
        overflow, 75% occupancy with random, lockstep and similar-MAC sources,
        reset in mid-traffic
+   * - ``tb_adm``
+     - pool order and caps at exact limits, start threshold at the boundary
+       for every ``ALPHA``, end decisions (lossless, no shared cell, per
+       destination, two in adjacent cycles), free and dequeue credits meeting
+       start, end and pool decisions from two cycles before to two after,
+       the shared pool full when lossless frames arrive from a pausing edge
+       port and from a ring port, XOFF by count and by headroom, XON exit,
+       ``PFC_MAP``, writes of sizes, ``ALPHA``, ``HEAD_PAIR``, ``XOFF`` and
+       ``XON`` between operations, random traffic with and without
+       configuration writes, reset in mid-traffic
+
+The admission testbench drives ``kf_admit`` as the ingress ports, frame
+pipeline, egress ports and buffer manager would, following the admission
+timing of the microarchitecture note. Its model keeps the pool, queue and
+pair counts from the specification's rules and checks every start answer,
+end keep mask, granted pool and pause request. Where the timing leaves the
+order free (an event in the decision's own cycle, a configuration change in
+the last two cycles, a charge and a credit of one pair close together), the
+model tries each order and accepts any answer one of them gives. The
+directed tests are built so that their answers are fixed, and they check
+that. After each test the counters are shown to be back at zero through the
+ports: every queue passes a threshold of half a cell, every pool fills from
+empty to its exact size, and no pair pauses with ``XOFF`` at 0.
 
 Coverage and cover points
 -------------------------
@@ -114,18 +137,18 @@ Mutants
 -------
 
 ``dv/mutants/mutants.tsv`` lists 30 deliberate one-line test bugs, drawn once
-with ``shuf`` from the RTL lines of all units, half in control logic, each
-with the test that must catch it. ``scripts/mutants.py run`` applies each to a
-copy of the tree and runs its test. A build error or a wall-clock time-out is
-not a kill. The mutants of the buffer manager and the duplicate discard table
-run against their unit testbenches, the others against one top-level test
-file each. The copies are built with ``-O0``, which compiles several times
-faster. ``make mutants-unit`` runs in CI, ``make mutants`` outside it until
-its last survivor is killed. When a change to the RTL removes a drawn line,
-its row leaves the table and a new draw adds a replacement of the same kind.
-A survivor gets a new test, or a proof of equivalence by eqy (its config
-sits beside the table), or, for at most two rows, a waiver with its reason
-in the table's note column.
+with ``shuf`` from the RTL lines of all units, half in control logic, each with
+the test that must catch it. ``scripts/mutants.py run`` applies each to a copy
+of the tree and runs its test. A build error or a wall-clock time-out is not a
+kill. The mutants of the buffer manager, the duplicate discard table and
+admission run against their unit testbenches, except the waived m25, and the
+others against one top-level test file each. The copies are built with ``-O0``,
+which compiles several times faster. ``make mutants-unit`` runs in CI, ``make
+mutants`` outside it until its last survivor is killed. When a change to the
+RTL removes a drawn line, its row leaves the table and a new draw adds a
+replacement of the same kind. A survivor gets a new test, or a proof of
+equivalence by eqy (its config sits beside the table), or, for at most two
+rows, a waiver with its reason in the table's note column.
 
 Formal and Murphi
 -----------------

@@ -56,7 +56,7 @@ duplicate discard table handles HSR and PRP.
 | `dv/top/` | top-level testbench with MAC models and its Python runner |
 | `dv/model/` | Python transaction-level reference model |
 | `dv/tests/` | pytest top-level tests and the register header check |
-| `dv/unit/` | unit testbenches of the buffer manager and the duplicate discard table |
+| `dv/unit/` | unit testbenches of the buffer manager, the duplicate discard table and admission |
 | `dv/murphi/` | Murphi models of the duplicate discard protocol and pipeline |
 | `dv/formal/` | SymbiYosys harnesses at reduced sizes |
 | `dv/mutants/` | table of deliberate test bugs used to check the tests |
@@ -117,11 +117,13 @@ column is the requirement.
 - `kf_ddt.sv` has about 880 lines, past the 600-line split guideline; its
   compare and verdict stages should move into a module of their own.
 - `make pnr` (layout, and the gate-level test from X) does not exist yet.
-- Mutant m27 survives. It corrupts the dynamic threshold for the one cycle
-  after a shared-pool credit, which no top-level test can time; it needs a
-  unit test of admission. So `make mutants` still fails and only the
-  mutants of the units with their own testbench run in CI. The waived m04
-  and m25 are equivalent at the ports but not inside their modules.
+- `make mutants` has not been run since the admission unit testbench was
+  added, so its row above still shows m27 as a survivor. Run one at a time
+  with `scripts/mutants.py run --ids`, `tb_adm` kills m05, m15, m19 and m27,
+  which now name it as their test. The admission rows are not yet part of
+  `make mutants-unit`, because the waived m25 still names a top-level test
+  file. The waived m04 and m25 are equivalent at the ports but not inside
+  their modules.
 - The coverage figure comes from the top-level tests only; the unit
   testbenches are not instrumented.
 - The Murphi pipeline model had to be cut to two sub-tables of one one-way
