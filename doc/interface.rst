@@ -770,14 +770,17 @@ Global registers
      - CELLS
      - 11:0
      - 24
-     - Pair count above which pause is requested
+     - Pair count above which pause is requested. A value below ``XON`` is
+       refused
    * - 0x0B4
      - XON
      - RW
      - CELLS
      - 11:0
      - 16
-     - Pair count below which pause may be released
+     - Pair count below which pause may be released. 0 and values above
+       ``XOFF`` are refused, because a pair could then never leave XOFF or
+       would enter and leave it in turn
 
 Per-port registers
 ~~~~~~~~~~~~~~~~~~

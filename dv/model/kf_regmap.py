@@ -190,6 +190,10 @@ def refused(addr, value, values):
         return value == 0 or value > 253
     if addr == ALPHA:
         return value == 7
+    if addr == XOFF:
+        return value & 0xFFF < values[XON]
+    if addr == XON:
+        return value & 0xFFF == 0 or value & 0xFFF > values[XOFF]
     if PORT_BASE <= addr < PORT_BASE + PORT_STRIDE * NUM_PORTS:
         port, offset = divmod(addr - PORT_BASE, PORT_STRIDE)
         if offset == PORT_CTRL:

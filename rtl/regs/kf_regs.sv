@@ -159,6 +159,8 @@ module kf_regs
   logic      [          23:0]       tick_merged;
   logic      [           7:0]       forget_merged;
   logic      [     LEN_W-1:0]       len_merged;
+  pool_cnt_t                        xoff_merged;
+  pool_cnt_t                        xon_merged;
   logic                             tick_too_fast;
   logic                             forget_too_fast;
   logic      [          31:0]       global_current;
@@ -279,6 +281,8 @@ module kf_regs
     tick_merged = 24'(merge_word(32'(global_r.ddt_tick), i_pwdata, byte_mask));
     forget_merged = 8'(merge_word(32'(global_r.ddt_forget), i_pwdata, byte_mask));
     len_merged = LEN_W'(merge_word(32'(global_r.max_len), i_pwdata, byte_mask));
+    xoff_merged = POOL_W'(merge_word(32'(global_r.xoff), i_pwdata, byte_mask));
+    xon_merged = POOL_W'(merge_word(32'(global_r.xon), i_pwdata, byte_mask));
     tick_too_fast = aging_too_fast(tick_merged, global_r.ddt_forget);
     forget_too_fast = (forget_merged <= DDT_FORGET_MAX) &&
         aging_too_fast(global_r.ddt_tick, forget_merged);
@@ -296,6 +300,8 @@ module kf_regs
       global_refuse = forget_too_fast || (forget_merged == '0) || (forget_merged > DDT_FORGET_MAX);
       ADDR_ALPHA:
       global_refuse = (3'(merge_word(32'(global_r.alpha), i_pwdata, byte_mask)) == 3'd7);
+      ADDR_XOFF: global_refuse = (xoff_merged < global_r.xon);
+      ADDR_XON: global_refuse = (xon_merged == '0) || (xon_merged > global_r.xoff);
       default: ;
     endcase
   end
