@@ -20,7 +20,7 @@ VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -O2 \
 	-CFLAGS "$(SIM_OPT)" -MAKEFLAGS "OPT_FAST=$(SIM_OPT) OPT_SLOW=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT)" \
 	rtl/lint.vlt
 
-.PHONY: all lint elab test unit top-sim coverage mutants-unit mutants formal model synth clean
+.PHONY: all lint elab test unit top-sim coverage mutants formal model synth clean
 
 all: lint elab test
 
@@ -68,11 +68,7 @@ coverage:
 	KFTM_COVERAGE=1 KFTM_BUILD=$(abspath $(BUILD)/cov/top) $(PYTHON) -m pytest -q -p no:cacheprovider dv/tests
 	$(PYTHON) scripts/coverage.py --info $(BUILD)/cov/merged.info $(BUILD)/cov/top/runs
 
-# Mutants of the units that have their own testbench
-MUTANT_UNITS ?= buf,ddt
-mutants-unit:
-	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --seed $(SEED)
-
+# Deliberate test bugs, each against the test named in its row
 mutants:
 	$(PYTHON) scripts/mutants.py run --seed $(SEED)
 
