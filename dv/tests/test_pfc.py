@@ -9,8 +9,7 @@ import pytest
 import frames
 import kf_regmap as rm
 from conftest import Bench
-from test_targets import (CTRL, LATENCY_LIMIT, PAUSE_REQ, cells, check_subsequence, figure,
-                          sent_frames)
+from test_targets import CTRL, PAUSE_REQ, cells, check_subsequence, figure, sent_frames
 
 LOSSLESS = (5, 6)
 EGRESS = 3
@@ -25,6 +24,11 @@ GUARANTEED = RESET_VALUES[rm.GUAR_SIZE + 4 * 6]
 WIRE_OVERHEAD = 24
 BYTE_CYCLES = 8 / 12.5
 MAX_FRAME = RESET_VALUES[rm.MAX_LEN]
+# While cells are free the request rises at most RISE_LIMIT cycles after the first byte of
+# the cell that puts a pair into XOFF. Counted from that cell, the partner may start frames
+# for the response delay plus this lag, rounded up to whole byte times.
+RISE_LIMIT = 40
+WINDOW_BYTE_TIMES = rm.RESPONSE_BYTE_TIMES + -(-RISE_LIMIT * 25 // 16)
 # Frames an egress port has picked when a pause rises are still sent: the frame being read
 # from the buffer and the frames whose words wait in the four-word egress FIFO.
 EGRESS_FIFO_BYTES = 4 * 32
@@ -374,8 +378,8 @@ def egress_pause_problems(bench, load, port, end):
 
 def arrival_after_xoff(bench, load, pairs):
     """Per pausing pair, the most cells that arrived in one pause episode: frames whose
-    arrival overlaps the time the pair's bit was set, widened by the idle-port latency for the
-    frame whose cell set it. Headroom cells are only taken in XOFF and all are returned before
+    arrival overlaps the time the pair's bit was set, widened by the rise limit for the frame
+    whose cell set it. Headroom cells are only taken in XOFF and all are returned before
     XON, so this bounds the headroom a pair held."""
     log = bench.log
     worst = {}
@@ -392,7 +396,7 @@ def arrival_after_xoff(bench, load, pairs):
         most = 0
         for on, off in intervals:
             most = max(most, sum(count for first, last, count in arrivals
-                                 if last >= on - LATENCY_LIMIT and first <= off))
+                                 if last >= on - RISE_LIMIT and first <= off))
         worst[(port, cls)] = most
     return worst
 
@@ -568,28 +572,28 @@ def wire_bytes(size):
     return size + WIRE_OVERHEAD
 
 
-def densest_pattern(delay_bytes):
+def densest_pattern(window_bytes):
     """Sizes that put the most cells into one pair after XOFF. The partner sends back to back
-    from the frame that takes the first headroom cell and may start a frame until the
-    response delay ends. Every frame is charged whole cells, so the frames ahead of the last
-    one are a knapsack over wire time, and the last one is a maximum-size frame. The smallest
-    frame of each cell count is enough: 60 bytes for one cell, then 129, 257 and so on.
-    Of equally dense patterns the shortest is kept."""
+    from the frame that takes the first headroom cell and may start a frame until the window
+    ends. Every frame is charged whole cells, so the frames ahead of the last one are a
+    knapsack over wire time, and the last one is a maximum-size frame. The smallest frame of
+    each cell count is enough: 60 bytes for one cell, then 129, 257 and so on. Of equally
+    dense patterns the shortest is kept."""
     choices = [rm.MIN_LEN] + [rm.CELL_BYTES * count + 1 for count in range(1, cells(MAX_FRAME))]
-    best = [(0, 0, ())] * delay_bytes
-    for span in range(delay_bytes):
+    best = [(0, 0, ())] * window_bytes
+    for span in range(window_bytes):
         for size in choices:
             if wire_bytes(size) <= span:
                 count, less_wire, sizes = best[span - wire_bytes(size)]
                 option = (count + cells(size), less_wire - wire_bytes(size), sizes + (size,))
                 if option[:2] > best[span][:2]:
                     best[span] = option
-    # The last frame starts at most one byte time before the delay ends
-    return sorted(best[delay_bytes - 1][2], reverse=True) + [MAX_FRAME]
+    # The last frame starts at most one byte time before the window ends
+    return sorted(best[window_bytes - 1][2], reverse=True) + [MAX_FRAME]
 
 
-def max_size_pattern(delay_bytes):
-    starts = range(0, delay_bytes, wire_bytes(MAX_FRAME))
+def max_size_pattern(window_bytes):
+    starts = range(0, window_bytes, wire_bytes(MAX_FRAME))
     return [MAX_FRAME] * len(starts)
 
 
@@ -597,34 +601,26 @@ def pattern_cells(sizes):
     return sum(cells(size) for size in sizes)
 
 
-def one_cell_more_pattern(delay_bytes):
-    """The densest pattern of the shortest longer delay that holds one more cell. The partner
-    counts its delay from the rise of the request, which comes some cycles after the first
-    frame started, so it may send this pattern and still keep to the delay. Either way no
-    lossless frame may be lost."""
-    demand = pattern_cells(densest_pattern(delay_bytes))
-    extra = 1
-    while pattern_cells(densest_pattern(delay_bytes + extra)) == demand:
-        extra += 1
-    return densest_pattern(delay_bytes + extra)
-
-
-PATTERNS = {"worst": densest_pattern, "max": max_size_pattern, "more": one_cell_more_pattern}
-WORST_DEMAND = pattern_cells(densest_pattern(rm.RESPONSE_BYTE_TIMES))
+PATTERNS = {"worst": densest_pattern, "max": max_size_pattern}
+WORST_DEMAND = pattern_cells(densest_pattern(WINDOW_BYTE_TIMES))
 LIMIT_CASES = [
     ("worst", WORST_DEMAND, False),
     ("worst", WORST_DEMAND - 1, True),
     ("max", WORST_DEMAND, False),
-    ("more", WORST_DEMAND, False),
 ]
 
 
 def test_headroom_reset_values():
-    """HEAD_PAIR resets to the densest arrival within the response delay, and HEAD_SIZE to
-    that for each of the sixteen edge pairs."""
-    assert densest_pattern(rm.RESPONSE_BYTE_TIMES) == [129] * 27 + [60, MAX_FRAME]
+    """HEAD_PAIR resets to the densest arrival within the response delay and the rise of the
+    request, HEAD_SIZE to that for each of the sixteen edge pairs, and SHARED_SIZE to the
+    cells left after the guaranteed pools and the headroom."""
+    assert WINDOW_BYTE_TIMES == 4338
+    assert densest_pattern(WINDOW_BYTE_TIMES) == [129] * 28 + [MAX_FRAME]
+    assert WORST_DEMAND == 68
     assert HEAD_PAIR == WORST_DEMAND
     assert HEAD_SIZE == len(EDGE_PAIRS) * WORST_DEMAND
+    guaranteed = sum(RESET_VALUES[rm.GUAR_SIZE + 4 * cls] for cls in range(rm.NUM_CLASSES))
+    assert RESET_VALUES[rm.SHARED_SIZE] == rm.NUM_CELLS - guaranteed - HEAD_SIZE
 
 
 class HeadroomRun:
@@ -712,40 +708,43 @@ class HeadroomRun:
 @pytest.mark.parametrize("pattern,head_pair,drops", LIMIT_CASES,
                          ids=[f"{case[0]}-{case[1]}" for case in LIMIT_CASES])
 def test_headroom_limit(pattern, head_pair, drops):
-    """The partners send the pattern at line rate from the first headroom cell on and keep
-    to the response delay. A drop is expected only when HEAD_PAIR is below the densest
-    arrival within that delay."""
+    """The partners send the pattern of the window at line rate from the first headroom cell
+    on and stop starting frames 2,736 cycles after they see the request rise. A drop is
+    expected only when HEAD_PAIR is below the densest arrival within the window."""
     run = HeadroomRun(f"pfc_headroom_{pattern}_{head_pair}",
-                      PATTERNS[pattern](rm.RESPONSE_BYTE_TIMES), head_pair)
+                      PATTERNS[pattern](WINDOW_BYTE_TIMES), head_pair)
     bench, load, log = run.bench, run.load, run.bench.log
-    # A partner that keeps to the delay may hold the last frame of the longer pattern
-    allowed = {run.demand}
-    if pattern == "more":
-        allowed.add(run.demand - cells(MAX_FRAME))
-    other = {pair: run.received[pair] for pair in EDGE_PAIRS if run.received[pair] not in allowed}
+    # The densest pattern starts its last frame 2,742 cycles after its first, so the partner
+    # reaches it only if the request rises about 6 cycles or more after the first beat. An
+    # earlier rise is within the rule but shows here as fewer cells received.
+    other = {pair: run.received[pair] for pair in EDGE_PAIRS if run.received[pair] != run.demand}
     if other:
-        bench.problems.append(f"pairs that received other than {sorted(allowed)} cells before "
-                              f"the release: {other}")
+        bench.problems.append(f"pairs that received other than {run.demand} cells before the "
+                              f"release: {other}")
 
-    # Pause follows the first headroom cell as closely as in the single-burst review case
+    # With no shared pool the first cell of a pair's first frame takes headroom and puts the
+    # pair into XOFF, so the request must rise within RISE_LIMIT cycles of its first beat.
     lags = []
     windows = []
     for port, cls in EDGE_PAIRS:
         first = min((record for record in log.txq if record.port == port
                      and load.cls[bench.stim.frame(port, record.index).data][1] == cls),
                     key=lambda record: record.first)
-        rises = [cycle for cycle, mask in pause_changes(log, port)
-                 if mask >> WIRE[port][cls] & 1 and cycle >= first.first]
-        if not rises or rises[0] > first.last + LATENCY_LIMIT:
-            bench.problems.append(f"pair ({port}, {cls}) paused at {rises[:1]}, first frame in "
-                                  f"{first.first} to {first.last}")
+        spans = pause_intervals(pause_changes(log, port), WIRE[port][cls], log.done)
+        if not spans:
+            bench.problems.append(f"pair ({port}, {cls}) never paused")
             continue
+        rise = spans[0][0]
+        if not first.first <= rise <= first.first + RISE_LIMIT:
+            bench.problems.append(f"pair ({port}, {cls}) paused at {rise}, {rise - first.first} "
+                                  f"cycles after the first beat of its first frame at "
+                                  f"{first.first}, limit {RISE_LIMIT}")
         stops = [cycle for cycle, which, mask in log.partner_view
-                 if which == port and mask >> WIRE[port][cls] & 1 and cycle >= rises[0]]
+                 if which == port and mask >> WIRE[port][cls] & 1 and cycle >= rise]
         if not stops:
             bench.problems.append(f"partner of port {port} never saw the pause of class {cls}")
             continue
-        lags.append(rises[0] - first.first)
+        lags.append(rise - first.first)
         windows.append(stops[0] - first.first)
     if drops and run.lost == 0:
         bench.problems.append(f"no lossless drop with HEAD_PAIR {head_pair}")
@@ -770,7 +769,7 @@ def test_pause_on_unmapped_priority_is_not_heard():
     """The partner of port 1 sends its GOOSE on priority 3 while PFC_MAP names priority 4 for
     class 6. It never stops, so that pair alone overruns its headroom. This is what a pause
     request on the wrong wire priority looks like in the other tests."""
-    run = HeadroomRun("pfc_unmapped_priority", max_size_pattern(rm.RESPONSE_BYTE_TIMES),
+    run = HeadroomRun("pfc_unmapped_priority", max_size_pattern(WINDOW_BYTE_TIMES),
                       HEAD_PAIR, tail=20, partner_prio={(1, 6): 3})
     bench = run.bench
     dropped = {port: bench.model.counters[port]["DROP_ADMIT"] for port in range(rm.NUM_EDGE)}
