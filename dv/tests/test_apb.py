@@ -124,6 +124,8 @@ def test_refused_writes():
         rm.MAX_LEN: (59, 1537, 2047, 0, 60, 1536, 1524),
         rm.DDT_FORGET: (0, 254, 255, 253, 1, 200),
         rm.ALPHA: (7, 0, 6, 3),
+        rm.XOFF: (15, 16, 30),
+        rm.XON: (0, 0x1000, 31, 30, 1, 16),
     }
     for addr, data in values.items():
         for value in data:
