@@ -164,7 +164,8 @@ below.
        values.
      - high
      - Headroom counted in cells at the densest frame size, with the partner's
-       frame in progress as 12 cells. ``HEAD_PAIR`` 67, ``HEAD_SIZE`` 1,072,
-       ``SHARED_SIZE`` 720.
+       frame in progress as 12 cells, and the window counted from the cell that
+       puts the pair into XOFF, so the request's rise of up to 40 cycles is
+       included. ``HEAD_PAIR`` 68, ``HEAD_SIZE`` 1,088, ``SHARED_SIZE`` 704.
      - ``test_pfc.py::test_headroom_limit``,
        ``test_pfc.py::test_sustained_oversubscription``

@@ -87,9 +87,10 @@ Test plan
        with pausing partners and an egress port that starts no paused frame
        it had not picked before the pause, a partner too late for the
        headroom, a lossless multicast with one destination paused, headroom
-       sizing at its limits with the densest arrival of the response delay,
-       also counted from the rise of the request, a partner sending on a
-       priority the map does not name
+       sizing at its limits with the densest arrival from the cell that enters
+       XOFF and partners that count their delay from the rise of the request,
+       that rise within 40 cycles of the cell, a partner sending on a priority
+       the map does not name
    * - ``test_review.py``, ``test_corner.py``
      - the design review cases and the corner cases of the requirements
    * - ``tb_buf``

@@ -16,7 +16,7 @@ SIZES = (60, 61, 63, 64, 65, 100, 127, 128, 129, 255, 256, 257, 512, 1000, 1500,
 GOOSE = 0x88B8
 
 # Cells stored at once stay inside what the shared pool and the dynamic threshold at alpha 1
-# hold for one queue (queue and shared use together below the reset SHARED_SIZE of 720), so
+# hold for one queue (queue and shared use together below the reset SHARED_SIZE of 704), so
 # no frame may be dropped.
 BURST_CELLS = 340
 assert 2 * BURST_CELLS < rm.global_registers()[rm.SHARED_SIZE].reset
