@@ -4,6 +4,11 @@ BUILD ?= build
 SEED ?= 1
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
+# Top-level tests run in parallel workers (pytest-xdist), each simulation
+# on one core
+PYTEST_JOBS ?= $(shell n=$$(( $(JOBS) / 2 )); echo $$(( n > 0 ? n : 1 )))
+PYTEST_PAR := -n $(PYTEST_JOBS)
+
 # Extra pytest options, such as -m "not long" to leave out the tests that run for minutes
 PYTEST_ARGS ?=
 
@@ -60,12 +65,15 @@ top-sim: $(BUILD)/top/obj/Vtb_top
 
 test: unit top-sim
 	$(PYTHON) dv/tests/check_header.py
-	KFTM_BUILD=$(abspath $(BUILD)/top) $(PYTHON) -m pytest -q -p no:cacheprovider $(PYTEST_ARGS) dv/tests
+	KFTM_BUILD=$(abspath $(BUILD)/top) $(PYTHON) -m pytest -q -p no:cacheprovider $(PYTEST_PAR) $(PYTEST_ARGS) dv/tests
 
 # The top-level tests again on a build with line and branch coverage
+# The build comes first so the parallel test workers find it done
 coverage:
 	rm -rf $(BUILD)/cov/top/runs
-	KFTM_COVERAGE=1 KFTM_BUILD=$(abspath $(BUILD)/cov/top) $(PYTHON) -m pytest -q -p no:cacheprovider dv/tests
+	KFTM_COVERAGE=1 KFTM_BUILD=$(abspath $(BUILD)/cov/top) $(PYTHON) -c \
+	  'import sys; sys.path.insert(0, "dv/top"); import kftm_sim; kftm_sim.build()'
+	KFTM_COVERAGE=1 KFTM_BUILD=$(abspath $(BUILD)/cov/top) $(PYTHON) -m pytest -q -p no:cacheprovider $(PYTEST_PAR) dv/tests
 	$(PYTHON) scripts/coverage.py --info $(BUILD)/cov/merged.info $(BUILD)/cov/top/runs
 
 # Deliberate test bugs, each against the test named in its row
