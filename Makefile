@@ -18,7 +18,7 @@ VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -O2 \
 	-CFLAGS "$(SIM_OPT)" -MAKEFLAGS "OPT_FAST=$(SIM_OPT) OPT_SLOW=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT)" \
 	rtl/lint.vlt
 
-.PHONY: all lint elab test unit top-sim coverage mutants-unit mutants formal model synth clean
+.PHONY: all lint elab test unit top-sim coverage mutants-unit mutants formal model synth gate clean
 
 all: lint elab test
 
@@ -82,6 +82,11 @@ formal:
 synth:
 	bash syn/synth.sh
 	$(PYTHON) syn/report.py
+
+# Gate-level checks on the netlist of make synth, outside CI
+GATE_NETLIST ?= $(BUILD)/synth/results/ihp-sg13g2/kf_tm/base/1_2_yosys.v
+gate:
+	GATE_BUILD=$(abspath $(BUILD)/gate) GATE_JOBS=$(JOBS) PYTHON=$(PYTHON) bash dv/gate/run.sh $(GATE_NETLIST)
 
 # Murphi models of the duplicate discard protocol, outside CI
 model:

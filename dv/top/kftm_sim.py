@@ -14,6 +14,8 @@ BUILD = Path(os.environ.get("KFTM_BUILD", REPO / "build" / "tb"))
 BINARY = BUILD / "obj" / "Vtb_top"
 # Line and branch coverage of the RTL, one data file per run
 COVERAGE = os.environ.get("KFTM_COVERAGE") == "1"
+# A binary built elsewhere (the gate-level build) is run as it is and never rebuilt from the RTL
+PREBUILT = os.environ.get("KFTM_PREBUILT") == "1"
 NUM_PORTS = 10
 ALL_PORTS = (1 << NUM_PORTS) - 1
 SOURCES = ["rtl/kf_tm.f", "dv/top/files.f"]
@@ -282,6 +284,10 @@ def _sources():
 
 def build():
     """Verilate the testbench unless the binary is newer than every source."""
+    if PREBUILT:
+        if not BINARY.exists():
+            raise SimError(f"no prebuilt testbench at {BINARY}")
+        return BINARY
     sources = _sources()
     missing = [str(path) for path in sources if not path.exists()]
     if missing:
