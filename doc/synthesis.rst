@@ -348,5 +348,6 @@ checked again after ``make pnr`` before any RTL is changed for them.
 Not run
 -------
 
-Layout, the gate-level test of the netlist and timing with extracted
-parasitics are part of ``make pnr`` and were not run here.
+Layout and timing with extracted parasitics are part of ``make pnr`` and were
+not run here. The gate-level checks of the synthesized netlist (``make gate``)
+are described in the gate note.

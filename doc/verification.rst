@@ -127,6 +127,14 @@ A survivor gets a new test, or a proof of equivalence by eqy (its config
 sits beside the table), or, for at most two rows, a waiver with its reason
 in the table's note column.
 
+Gate-level checks
+-----------------
+
+``make gate`` runs the synthesized netlist from X in Icarus through reset and
+the table clear, and runs three top-level tests on it in Verilator. The gate
+note describes both, what they show and their figures. It runs with
+``make pnr``, outside CI.
+
 Formal and Murphi
 -----------------
 

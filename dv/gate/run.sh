@@ -5,9 +5,11 @@ set -uo pipefail
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 netlist="${1:-}"
 build="${GATE_BUILD:-$root/build/gate}"
-tests="${GATE_TESTS:-dv/tests/test_path.py::test_unicast_full_rate dv/tests/test_path.py::test_forward_mask}"
+tests="${GATE_TESTS:-dv/tests/test_path.py::test_unicast_full_rate dv/tests/test_path.py::test_forward_mask dv/tests/test_ddt.py::test_copies_same_cycle[prp]}"
 jobs="${GATE_JOBS:-2}"
-opt="${GATE_OPT:--O1}"
+# The C++ is built without optimization by default. The model is large and
+# the tests are short, and unoptimized files compile in minutes.
+opt="${GATE_OPT:--O0}"
 python="${PYTHON:-python3}"
 
 fail() {
@@ -33,8 +35,8 @@ for file in "$cells/verilog/sg13g2_stdcell.v" "$cells/verilog/sg13g2_udp.v" "$ce
   [ -f "$file" ] || fail "PDK file $file missing"
 done
 
-rm -rf "$build/reset" "$build/flat" "$build/top"
-mkdir -p "$build/reset" "$build/flat" "$build/top"
+rm -rf "$build/reset" "$build/gates" "$build/top"
+mkdir -p "$build/reset" "$build/gates" "$build/top"
 echo "gate: netlist $netlist, $(md5sum < "$netlist" | cut -c1-32), written $(date -r "$netlist" '+%F %T')"
 status=0
 
@@ -73,8 +75,10 @@ else
   fi
 fi
 
-# Flattened netlist for Verilator, with cell functions from the kit's Liberty.
-# The macros stay black boxes here and take the kit's models in Verilator.
+# Netlist for Verilator with every kit cell replaced by its Liberty function.
+# The units keep their hierarchy, because synthesis marks them
+# keep_hierarchy. The macros stay black boxes here and take the kit's models
+# in Verilator.
 {
   echo "read_liberty -ignore_miss_func $cell_lib"
   for lib in "$srams"/lib/*_typ_1p20V_25C.lib; do
@@ -87,26 +91,33 @@ fi
   echo "opt_clean -purge"
   echo "check -assert"
   echo "stat"
-  echo "write_verilog -noattr $build/flat/kf_tm_top_flat.v"
-} > "$build/flat/flatten.ys"
-if ! measure "$build/flat/yosys.log" yosys -q -l "$build/flat/yosys.full.log" -s "$build/flat/flatten.ys"; then
-  tail -n 20 "$build/flat/yosys.full.log"
-  fail "Yosys could not flatten the netlist (see $build/flat/yosys.full.log)"
+  echo "write_verilog -noattr $build/gates/kf_tm_top_gates.v"
+} > "$build/gates/cells.ys"
+if ! measure "$build/gates/yosys.log" yosys -q -l "$build/gates/yosys.full.log" -s "$build/gates/cells.ys"; then
+  tail -n 20 "$build/gates/yosys.full.log"
+  fail "Yosys could not read the netlist (see $build/gates/yosys.full.log)"
 fi
-echo "gate: Yosys flatten $(tail -n 1 "$build/flat/yosys.log")"
+echo "gate: Yosys cell expansion $(tail -n 1 "$build/gates/yosys.log")"
 
-# Top-level testbench on the flattened netlist. The cover points and the
+# Top-level testbench on that netlist. The cover points and the
 # bound assertions refer to RTL modules, so only the testbench itself is used.
-if ! measure "$build/top/verilator.log" verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style \
-  -DFUNCTIONAL --x-assign unique --x-initial unique -j "$jobs" \
-  -CFLAGS "$opt" -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=$opt OPT_GLOBAL=$opt" \
+# Verilator writes the C++ first and make compiles it after, so that its own
+# memory is freed before the compilers start.
+if ! measure "$build/top/verilator.log" verilator --cc --exe --main --timing -Wno-fatal -Wno-lint -Wno-style \
+  -DFUNCTIONAL --x-assign unique --x-initial unique \
   -y "$srams/verilog" "${sram_cores[@]}" \
-  rtl/common/kf_tm_pkg.sv dv/top/tb_pkg.sv dv/top/tb_top.sv "$build/flat/kf_tm_top_flat.v" \
+  rtl/common/kf_tm_pkg.sv dv/top/tb_pkg.sv dv/top/tb_top.sv "$build/gates/kf_tm_top_gates.v" \
   --top tb_top -Mdir "$build/top/obj" -o Vtb_top; then
   grep "%Error" "$build/top/verilator.log" | head -n 20
-  fail "Verilator could not build the testbench (see $build/top/verilator.log)"
+  fail "Verilator could not read the netlist (see $build/top/verilator.log)"
 fi
-echo "gate: Verilator build $(tail -n 1 "$build/top/verilator.log")"
+echo "gate: Verilator $(tail -n 1 "$build/top/verilator.log")"
+if ! measure "$build/top/compile.log" make -C "$build/top/obj" -f Vtb_top.mk -j "$jobs" \
+  OPT_FAST="$opt" OPT_SLOW="$opt" OPT_GLOBAL="$opt" Vtb_top; then
+  grep -i "error" "$build/top/compile.log" | head -n 20
+  fail "the C++ of the testbench did not compile (see $build/top/compile.log)"
+fi
+echo "gate: C++ compile $(tail -n 1 "$build/top/compile.log")"
 
 # shellcheck disable=SC2086
 if ! measure "$build/top/pytest.log" env KFTM_BUILD="$build/top" KFTM_PREBUILT=1 \

@@ -1,0 +1,181 @@
+Gate-level checks
+=================
+
+The netlist that ``make synth`` writes (``1_2_yosys.v``, the Yosys netlist of
+the flow's synthesis step) is checked in two ways before layout. It must leave
+reset with every control output known when it starts from X, and it must pass
+top-level tests of the RTL testbench, with the reference model's expected
+values. ``make gate`` runs both. It runs outside CI, with ``make pnr``.
+
+Running it
+----------
+
+``make gate`` runs ``dv/gate/run.sh`` on
+``build/synth/results/ihp-sg13g2/kf_tm/base/1_2_yosys.v``. ``GATE_NETLIST``
+names another netlist, ``JOBS`` sets the compile jobs and ``GATE_OPT`` the C++
+optimization of the testbench build (``-O1`` by default). The script needs
+``PDK_ROOT``, Icarus Verilog, Yosys, Verilator and the Python of the top-level
+tests. It fails when the netlist, a tool or a PDK file is missing, and it
+exits with 1 when either check fails. Its work files go to ``build/gate``.
+
+Reset from X
+------------
+
+``dv/gate/tb_gate_reset.sv`` runs the netlist in Icarus with the PDK's cell
+models (``sg13g2_stdcell.v`` and its UDPs, with ``-gno-specify``) and the PDK's
+SRAM models. Every flop and every memory word powers up as X, and nothing is
+initialized. The testbench holds ``i_rst_n`` low for 16 cycles and releases
+it. All inputs stay idle (no ``tvalid``, no APB transfer, ``tready`` high,
+no pause state).
+
+From the first cycle after reset the testbench samples these outputs in the
+middle of every cycle: ``o_rx_tready``, ``o_tx_tvalid``, ``o_tx_tlast``,
+``o_tx_tuser``, ``o_pause_req``, ``o_pready``, ``o_pslverr`` and ``o_irq``. It
+also checks ``o_tx_tdata`` and ``o_tx_tkeep`` in every cycle where
+``o_tx_tvalid`` is high, which covers the abort beat each port sends after
+reset. It runs until ``o_rx_tready`` is high on every port, which marks the end
+of the table clear sweep, and 500 cycles more. Any bit that is ever X or Z is
+printed with its name and the first cycle it was seen, and the run exits with
+1. It also fails when ``o_rx_tready`` has not risen on every port 4,000 cycles
+after reset.
+
+The SRAM models are compiled with ``FUNCTIONAL`` defined. Their timing view
+drives the memory only through the delayed signals of its specify block, which
+``-gno-specify`` leaves undriven.
+
+What the check shows and what it does not
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A pass shows that in this netlist every flop that reaches a control output
+within the run is reset, or is loaded from reset state before it is used, and
+that no such path reads an SRAM word before it is written. It also shows that
+the control outputs are known from the first cycle after reset. We checked that
+it can fail: a copy of the netlist with ``o_irq`` ORed with a flop that is never
+reset fails with ``o_irq`` named.
+
+Icarus does not model a real power-up, so a pass does not prove every power-up
+state safe. Three effects work in different directions:
+
+* The gate models are pessimistic. X on both legs of reconvergent logic stays
+  X where a chip would resolve it, so the check can fail on a netlist that is
+  correct in silicon. It has not done so on this design.
+* The UDP flops and the SRAM models are optimistic in places. A flop clocked
+  with X on its data input gives X, as it should, but the SRAM models test
+  their enables with ``if`` and treat an X enable as low, so an X write or read
+  enable goes unseen.
+* A chip powers up with each flop at 0 or 1. A known output in Icarus implies a
+  known output for every such state only where the simulation is not
+  optimistic.
+
+The run covers idle inputs only. Reset under traffic, reset in mid-frame and
+shorter reset pulses are tested in RTL (``test_reset.py``), not here. The
+simulation has no delays, so it says nothing about reset recovery or removal
+timing, which the layout flow checks. ``o_prdata`` and ``o_tx_tdata`` outside
+``tvalid`` are not checked.
+
+Top-level tests on the netlist
+------------------------------
+
+Verilator does not read the PDK's UDP-based cell models, so Yosys reads the
+cell Liberty file (``read_liberty -ignore_miss_func``), replaces every cell
+with its Liberty function and writes the netlist again. The script stops if a
+kit cell is left or a net is undriven after that step, so a cell without a
+function cannot turn into a silent open. The units keep their hierarchy
+because the synthesis marks them ``keep_hierarchy``. The SRAM macros stay black
+boxes at this step and take the PDK's functional models in Verilator, so the
+run also checks the RAM wrappers' mapping onto the macros (pin names, tiling,
+row select and read data hold).
+
+The testbench is ``dv/top/tb_top.sv`` with the netlist in place of the RTL. The
+cover points and the bound SVA of the RTL build are left out, because they
+refer to RTL modules. The build uses ``--x-assign unique --x-initial unique``,
+and every run starts from random flop and memory contents as in RTL. The
+existing runner runs the tests with ``KFTM_BUILD`` pointed at the gate build
+and ``KFTM_PREBUILT=1``, which makes it use that binary as it is and never
+rebuild it from the RTL. The tests and their expected values are unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``test_path.py::test_unicast_full_rate``
+     - unicast on all ten ports at once at one beat per cycle, 60 frames from
+       60 to 1,524 bytes, tagged and untagged, every bank and the multi-cell
+       links, counters read back
+   * - ``test_path.py::test_forward_mask``
+     - multicast to four and five ports from one stored copy (reference
+       counts), ``FWD_MASK`` and the own-port rule
+   * - ``test_ddt.py::test_copies_same_cycle[prp]``
+     - PRP copies arriving on both interlinks in one cycle, duplicate discard
+       table lookups and inserts, trailer handling
+
+Results
+-------
+
+The figures come from ``make gate JOBS=3`` on the netlist of one full-size
+``make synth`` run of the current RTL: 422,016 instances in Yosys's count,
+70 of them SRAM macros, with the units kept as separate modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Wall time
+     - Peak memory
+   * - Icarus compile
+     - compiled
+     - 57 s
+     - 4.6 GB
+   * - Reset from X
+     - pass, control outputs known from the first reset cycle on,
+       ``o_rx_tready`` high on every port from cycle 258 after reset, 758
+       cycles checked
+     - 121 s
+     - 1.6 GB
+   * - Yosys cell expansion
+     - no kit cell left, no undriven net
+     - 229 s
+     - 4.6 GB
+   * - Verilator
+     - C++ written
+     - 477 s
+     - 6.1 GB
+   * - C++ compile, ``-O0``, 3 jobs
+     - built
+     - 116 s
+     - 0.6 GB per compiler
+   * - ``test_unicast_full_rate``
+     - pass, 4,030 cycles
+     - 13 s
+     - under 0.1 GB
+   * - ``test_forward_mask``
+     - pass, 3,226 cycles
+     - 9 s
+     - under 0.1 GB
+   * - ``test_copies_same_cycle[prp]``
+     - pass, 5,121 cycles
+     - 14 s
+     - under 0.1 GB
+
+The whole target took about 17 minutes. The netlist runs at 300 to 370
+cycles per second. An earlier build with ``-O1``, in which Verilator joined
+its output into one file per job and compiled it itself, took 27 minutes for
+Verilator and the C++ together, while Verilator kept its 6.1 GB and three
+compilers of about 1 GB each ran beside it. The tests ran no faster on it.
+
+Both checks were also run on a copy of the netlist with two faults added at
+the top level: ``o_irq`` ORed with a flop that is never reset, and bit 4 of
+port 2's ``o_tx_tdata`` inverted. The reset check failed naming ``o_irq``, and
+both path tests failed with the frames to port 2 reported missing and their
+altered copies unexpected, on no other port.
+
+Not run
+-------
+
+* The routed netlist, which does not exist yet. The floorplan netlist is
+  covered below where it was run.
+* Any test other than the three above on the netlist, and any test with
+  SDF timing.
+* Reset under traffic from X, and a reset shorter than 16 cycles from X.

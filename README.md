@@ -81,6 +81,7 @@ formal coverage`, about 25 minutes on eight cores.
 | `make mutants` | all 30 mutants, each against its test (outside CI) |
 | `make model` | the Murphi models (outside CI) |
 | `make synth` | full-size synthesis and timing on IHP SG13G2 (outside CI) |
+| `make gate` | gate-level checks of the `make synth` netlist: reset from X in Icarus, top-level tests in Verilator (outside CI, to run with `make pnr`) |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, rumur,
 the OpenROAD flow with the IHP SG13G2 kit, Python 3.11 with scapy and pytest,
@@ -103,6 +104,8 @@ column is the requirement.
 | Murphi models of the duplicate discard | no error | 642,072 and 10,541,431 states, no error | `make model` |
 | Mutants of the units with their own testbench | all killed | 3 of 3 killed | `make mutants-unit` |
 | All 30 mutants | killed, or proved equivalent, at most two waived | 26 killed, 1 proved equivalent with eqy, 2 waived, 1 survivor (m27) | `make mutants` |
+| Synthesized netlist from X in Icarus, idle inputs | every control output known after reset | known from the first cycle after reset through the table clear and 500 cycles past it | `make gate` |
+| Top-level tests on the synthesized netlist | one test passes | 3 of 3 passed (`test_unicast_full_rate`, `test_forward_mask`, `test_copies_same_cycle[prp]`) | `make gate` |
 | Full-size synthesis on IHP SG13G2, before the timing rework | 80 MHz | 728,490 cells, 70 SRAM macros, 24.46 mm²; worst setup slack -34.0 ns slow, -7.8 ns fast | `make synth` |
 
 ## Known issues
@@ -116,7 +119,8 @@ column is the requirement.
   again (`doc/synthesis.rst`).
 - `kf_ddt.sv` has about 880 lines, past the 600-line split guideline; its
   compare and verdict stages should move into a module of their own.
-- `make pnr` (layout, and the gate-level test from X) does not exist yet.
+- `make pnr` (layout) does not exist yet. The gate-level checks (`make gate`)
+  have run on the synthesis netlist only, not on a routed one.
 - Mutant m27 survives. It corrupts the dynamic threshold for the one cycle
   after a shared-pool credit, which no top-level test can time; it needs a
   unit test of admission. So `make mutants` still fails and only the
@@ -142,8 +146,9 @@ column is the requirement.
   the model by one frame per source port, because threshold decisions count
   the cells of frames still arriving on other ports, which the model cannot
   see. The fill after reset must match the fill after power-on exactly.
-- The macro mapping of the RAM wrappers was checked against the PDK's
-  functional macro models only in a testbench that is not in the repository.
+- The macro mapping of the RAM wrappers is checked only by `make gate`, which
+  runs three top-level tests on the synthesized netlist with the PDK's
+  functional SRAM models. There is no unit test of the wrappers with macros.
 - The ten next-frame RAMs take 20 two-port macros (about 3.1 mm²), and the
   per-pair PFC counters about 35,000 cells, because any class can be made
   lossless.
