@@ -5,7 +5,7 @@ The netlist that ``make synth`` writes (``1_2_yosys.v``, the Yosys netlist of
 the flow's synthesis step) is checked in two ways before layout. It must leave
 reset with every control output known when it starts from X, and it must pass
 top-level tests of the RTL testbench, with the reference model's expected
-values. ``make gate`` runs both. It runs outside CI, with ``make pnr``.
+values. ``make gate`` runs both, outside CI. It is meant to run with ``make pnr``.
 
 Running it
 ----------
@@ -13,7 +13,7 @@ Running it
 ``make gate`` runs ``dv/gate/run.sh`` on
 ``build/synth/results/ihp-sg13g2/kf_tm/base/1_2_yosys.v``. ``GATE_NETLIST``
 names another netlist, ``JOBS`` sets the compile jobs and ``GATE_OPT`` the C++
-optimization of the testbench build (``-O1`` by default). The script needs
+optimization of the testbench build (``-O0`` by default). The script needs
 ``PDK_ROOT``, Icarus Verilog, Yosys, Verilator and the Python of the top-level
 tests. It fails when the netlist, a tool or a PDK file is missing, and it
 exits with 1 when either check fails. Its work files go to ``build/gate``.
@@ -46,9 +46,9 @@ drives the memory only through the delayed signals of its specify block, which
 What the check shows and what it does not
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A pass shows that in this netlist every flop that reaches a control output
-within the run is reset, or is loaded from reset state before it is used, and
-that no such path reads an SRAM word before it is written. It also shows that
+A pass shows that, as Icarus evaluates X, every flop that reaches a control
+output within the run is reset or is loaded from reset state before it is
+used, and that no such path reads an SRAM word before it is written. It also shows that
 the control outputs are known from the first cycle after reset. We checked that
 it can fail: a copy of the netlist with ``o_irq`` ORed with a flop that is never
 reset fails with ``o_irq`` named.
@@ -59,32 +59,37 @@ state safe. Three effects work in different directions:
 * The gate models are pessimistic. X on both legs of reconvergent logic stays
   X where a chip would resolve it, so the check can fail on a netlist that is
   correct in silicon. It has not done so on this design.
-* The UDP flops and the SRAM models are optimistic in places. A flop clocked
-  with X on its data input gives X, as it should, but the SRAM models test
-  their enables with ``if`` and treat an X enable as low, so an X write or read
-  enable goes unseen.
+* The SRAM models are optimistic. They test their enables with ``if`` and
+  treat an X enable as low, so an X write or read enable goes unseen, and a
+  write to an X address changes nothing. The UDP flops give X for X on the
+  data input, as they should. They are optimistic only for X on the clock or
+  on ``RESET_B``, and neither occurs here (the reset is synchronous, and every
+  one of the 77,181 flops has ``RESET_B`` tied high).
 * A chip powers up with each flop at 0 or 1. A known output in Icarus implies a
   known output for every such state only where the simulation is not
   optimistic.
 
-The run covers idle inputs only. Reset under traffic, reset in mid-frame and
-shorter reset pulses are tested in RTL (``test_reset.py``), not here. The
-simulation has no delays, so it says nothing about reset recovery or removal
-timing, which the layout flow checks. ``o_prdata`` and ``o_tx_tdata`` outside
+The run covers idle inputs only. Reset in mid-frame on ingress and egress and
+a two-cycle reset during the table clear are tested on the RTL
+(``test_reset.py``), not here. The simulation has no delays, so it says
+nothing about the timing of the reset, which is left to timing analysis. ``o_prdata`` and ``o_tx_tdata`` outside
 ``tvalid`` are not checked.
 
 Top-level tests on the netlist
 ------------------------------
 
-Verilator does not read the PDK's UDP-based cell models, so Yosys reads the
-cell Liberty file (``read_liberty -ignore_miss_func``), replaces every cell
-with its Liberty function and writes the netlist again. The script stops if a
+For Verilator, Yosys reads the cell Liberty file (``read_liberty
+-ignore_miss_func``), replaces every cell with its Liberty function and writes
+the netlist again. So the tests run on the same cell functions that synthesis
+and timing use, while the reset check runs on the PDK's Verilog models.
+Verilator 5.052 also lints the Verilog models without error on a small
+netlist, but we have not simulated the design with them. The script stops if a
 kit cell is left or a net is undriven after that step, so a cell without a
-function cannot turn into a silent open. The units keep their hierarchy
-because the synthesis marks them ``keep_hierarchy``. The SRAM macros stay black
+function cannot turn into a silent open. Units that the synthesis netlist keeps as
+modules (it marks them ``keep_hierarchy``) stay modules. The SRAM macros stay black
 boxes at this step and take the PDK's functional models in Verilator, so the
-run also checks the RAM wrappers' mapping onto the macros (pin names, tiling,
-row select and read data hold).
+tests also check the RAM wrappers' mapping onto the macros (pin use, tiling,
+row select and read data hold), as far as they use each RAM.
 
 The testbench is ``dv/top/tb_top.sv`` with the netlist in place of the RTL. The
 cover points and the bound SVA of the RTL build are left out, because they
@@ -104,7 +109,7 @@ rebuild it from the RTL. The tests and their expected values are unchanged.
        60 to 1,524 bytes, tagged and untagged, every bank and the multi-cell
        links, counters read back
    * - ``test_path.py::test_forward_mask``
-     - multicast to four and five ports from one stored copy (reference
+     - multicast to four ports from one stored copy (reference
        counts), ``FWD_MASK`` and the own-port rule
    * - ``test_ddt.py::test_copies_same_cycle[prp]``
      - PRP copies arriving on both interlinks in one cycle, duplicate discard
@@ -171,11 +176,55 @@ port 2's ``o_tx_tdata`` inverted. The reset check failed naming ``o_irq``, and
 both path tests failed with the frames to port 2 reported missing and their
 altered copies unexpected, on no other port.
 
+Floorplan netlist
+-----------------
+
+The floorplan step of the flow repairs timing by removing buffers, sizing and
+swapping cells, and it adds tie cells, so its netlist differs from the
+synthesis netlist. We wrote it from ``2_1_floorplan.odb`` of the same run with
+OpenROAD's ``write_verilog`` (511,252 instances, 90,498 of them tie cells, 70
+SRAM macros, one flat module) and ran ``make gate`` on it:
+
+.. code-block:: shell
+
+   cat > write.tcl <<'EOF'
+   read_db build/synth/results/ihp-sg13g2/kf_tm/base/2_1_floorplan.odb
+   write_verilog build/gate/2_1_floorplan.v
+   EOF
+   openroad -exit -no_splash write.tcl
+   make gate GATE_NETLIST=build/gate/2_1_floorplan.v
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Wall time
+     - Peak memory
+   * - Icarus compile and reset from X
+     - pass, same figures as the synthesis netlist
+     - 49 s and 130 s
+     - 4.9 GB and 1.8 GB
+   * - Yosys cell expansion
+     - no kit cell left, no undriven net
+     - 237 s
+     - 6.0 GB
+   * - Verilator and C++ compile
+     - built
+     - 433 s and 169 s
+     - 5.8 GB and 0.6 GB per compiler
+   * - the three tests
+     - 3 of 3 pass
+     - 16 to 21 s each
+     - under 0.1 GB
+
+``make gate`` has no target for this netlist of its own, because
+``make synth`` does not write it.
+
 Not run
 -------
 
-* The routed netlist, which does not exist yet. The floorplan netlist is
-  covered below where it was run.
-* Any test other than the three above on the netlist, and any test with
-  SDF timing.
+* The routed netlist, which does not exist yet.
+* Any test other than the three above on a netlist, and any run with SDF
+  timing.
 * Reset under traffic from X, and a reset shorter than 16 cycles from X.

@@ -76,9 +76,8 @@ else
 fi
 
 # Netlist for Verilator with every kit cell replaced by its Liberty function.
-# The units keep their hierarchy, because synthesis marks them
-# keep_hierarchy. The macros stay black boxes here and take the kit's models
-# in Verilator.
+# Units that the synthesis marks keep_hierarchy stay modules. The macros stay
+# black boxes here and take the kit's models in Verilator.
 {
   echo "read_liberty -ignore_miss_func $cell_lib"
   for lib in "$srams"/lib/*_typ_1p20V_25C.lib; do

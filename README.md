@@ -105,7 +105,7 @@ column is the requirement.
 | Mutants of the units with their own testbench | all killed | 3 of 3 killed | `make mutants-unit` |
 | All 30 mutants | killed, or proved equivalent, at most two waived | 26 killed, 1 proved equivalent with eqy, 2 waived, 1 survivor (m27) | `make mutants` |
 | Synthesized netlist from X in Icarus, idle inputs | every control output known after reset | known from the first cycle after reset through the table clear and 500 cycles past it | `make gate` |
-| Top-level tests on the synthesized netlist | one test passes | 3 of 3 passed (`test_unicast_full_rate`, `test_forward_mask`, `test_copies_same_cycle[prp]`) | `make gate` |
+| Top-level tests on the synthesized netlist | one test passes | 3 of 3 passed (`test_unicast_full_rate`, `test_forward_mask`, `test_copies_same_cycle[prp]`), also on the floorplan netlist | `make gate` |
 | Full-size synthesis on IHP SG13G2, before the timing rework | 80 MHz | 728,490 cells, 70 SRAM macros, 24.46 mm²; worst setup slack -34.0 ns slow, -7.8 ns fast | `make synth` |
 
 ## Known issues
