@@ -213,5 +213,6 @@ the slow corner.
 Not run
 -------
 
-Layout, the gate-level test of the netlist and timing with extracted
-parasitics are part of ``make pnr``.
+Layout and timing with extracted parasitics are part of ``make pnr``. The
+gate-level checks of the synthesized netlist (``make gate``) are described in
+the gate note.
