@@ -160,8 +160,7 @@ of the tree and runs its test. A build error or a wall-clock time-out is not a
 kill. The mutants of the buffer manager, the duplicate discard table and
 admission run against their unit testbenches, except the waived m25, and the
 others against one top-level test file each. The copies are built with ``-O0``,
-which compiles several times faster. ``make mutants-unit`` runs in CI, ``make
-mutants`` outside it until its last survivor is killed. When a change to the
+which compiles several times faster. ``make mutants`` runs all 30 in CI. When a change to the
 RTL removes a drawn line, its row leaves the table and a new draw adds a
 replacement of the same kind. A survivor gets a new test, or a proof of
 equivalence by eqy (its config sits beside the table), or, for at most two

@@ -68,9 +68,10 @@ duplicate discard table handles HSR and PRP.
 
 The test command is `make test`. The tests marked `long` run for a minute
 or more each and can be left out with `make test PYTEST_ARGS='-m "not long"'`.
-CI runs `bash .ci/run`, which installs
-tshark, scapy and pytest and then runs `make lint elab test mutants-unit
-formal coverage`, about 25 minutes on eight cores.
+The top-level tests run in parallel workers (pytest-xdist), half as many
+as `JOBS`, which defaults to the number of cores. CI runs `bash .ci/run`,
+which installs tshark, scapy, pytest and pytest-xdist and then runs
+`make lint elab test mutants formal coverage`.
 
 | Target | What it runs |
 |---|---|
@@ -78,9 +79,8 @@ formal coverage`, about 25 minutes on eight cores.
 | `make elab` | Yosys reads the design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | unit testbenches, register header check, all top-level pytest tests |
 | `make formal` | every SymbiYosys proof |
-| `make mutants-unit` | the mutants of the units that have their own testbench |
 | `make coverage` | the top-level tests on a coverage build, line and branch figures against 90% |
-| `make mutants` | all 30 mutants, each against its test (outside CI) |
+| `make mutants` | all 30 mutants, each against its test |
 | `make model` | the Murphi models (outside CI) |
 | `make synth` | full-size synthesis and timing on IHP SG13G2 (outside CI) |
 | `make gate` | gate-level checks of the `make synth` netlist: reset from X in Icarus, top-level tests in Verilator (outside CI, to run with `make pnr`) |
@@ -108,28 +108,24 @@ column is the requirement.
 | RTL line and branch coverage, top-level tests | 90% | 98.7% of lines, 98.5% of branches, every cover point of the test plan reached | `make coverage` |
 | Proofs at reduced sizes | pass | 12 of 12 tasks: scheduler wait bound unbounded, buffer cells and counts bounded at depth 15 to 19, duplicate discard exactly-once bounded at depth 20 | `make formal` |
 | Murphi models of the duplicate discard | no error | 642,072 and 10,541,431 states, no error | `make model` |
-| Mutants of the units with their own testbench | all killed | 3 of 3 killed | `make mutants-unit` |
-| All 30 mutants | killed, or proved equivalent, at most two waived | 26 killed, 1 proved equivalent with eqy, 2 waived, 1 survivor (m27) | `make mutants` |
+| All 30 mutants | killed, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent with eqy (m03), 2 waived (m04, m25) | `make mutants` |
 | Synthesized netlist from X in Icarus, idle inputs | every control output known after reset | known from the first cycle after reset through the table clear and 500 cycles past it | `make gate` |
 | Top-level tests on the synthesized netlist | one test passes | 3 of 3 passed (`test_unicast_full_rate`, `test_forward_mask`, `test_copies_same_cycle[prp]`), also on the floorplan netlist | `make gate` |
-| Full-size synthesis on IHP SG13G2, before the timing rework | 80 MHz | 728,490 cells, 70 SRAM macros, 24.46 mm²; worst setup slack -34.0 ns slow, -7.8 ns fast | `make synth` |
+| Full-size synthesis on IHP SG13G2, timed after the floorplan step | 80 MHz | 511,252 instances (422,016 after synthesis, the rest tie cells), 70 SRAM macros, 23.60 mm² (macros 15.02 mm²); worst setup slack +2.204 ns slow, +5.868 ns fast; hold -0.993 ns at SRAM inputs before the clock tree | `make synth` |
 
 ## Known issues
 
-- Timing is not met at 80 MHz. The one full-size `make synth` run gave a
-  worst setup slack of -34.0 ns at the slow corner and -7.8 ns at the fast
-  corner, and -0.99 ns of hold at macro inputs before layout. The four worst
-  groups (duplicate discard compare, bank arbiter write path, APB decode,
-  descriptor merge) have since been pipelined and meet 12.5 ns in unit-level
-  estimates with buffering, but the full-size synthesis has not been run
-  again (`doc/synthesis.rst`).
-- `make pnr` (layout, and the gate-level test from X) does not exist yet.
-- `make mutants` has not been run since the admission unit testbench was
-  added, so its row above still shows m27 as a survivor. Run one at a time
-  with `scripts/mutants.py run --ids`, `tb_adm` kills m05, m15, m19 and m27,
-  which now name it as their test. The admission rows are not yet part of
-  `make mutants-unit`, because the waived m25 still names a top-level test
-  file. The waived m04 and m25 are equivalent at the ports but not inside
+- Hold is negative (-0.993 ns at the slow corner) at the inputs of the SRAM
+  macros in the full-size synthesis, before there is a clock tree. `make
+  synth` reports it and leaves it to the layout flow's hold repair, which
+  `make pnr` judges unit by unit.
+- `o_pause_req` of a port can drop for one cycle when one of its pairs leaves
+  XOFF in the cycle that another pair mapped to the same wire priority takes
+  a headroom cell, because credits reach the pair counters two cycles before
+  charges. The MAC then sends a resume and a new pause, and `PAUSE_EVENTS`
+  counts one more event. No frame is lost. Found by the admission unit
+  testbench, which accepts it.
+- The waived mutants m04 and m25 are equivalent at the ports but not inside
   their modules.
 - The coverage figure comes from the top-level tests only; the unit
   testbenches are not instrumented.
@@ -137,7 +133,7 @@ column is the requirement.
   set, a one-entry stash, four keys and three lookups to finish in five
   minutes, so stash order rests on the unit testbench.
 - The duplicate discard proof is bounded at depth 20 and assumes the stash
-  never overflows. The buffer manager proofs are bounded (depth 15 to 19 at
+  never overflows. The buffer manager proofs are bounded (depth 13 to 19 at
   4 and 8 cells); unbounded attempts did not close in ten minutes.
 - The word read arbiter cannot favour ports whose egress FIFO is empty, as
   the plan asked, because the buffer manager does not see the FIFOs. Reads
@@ -148,6 +144,17 @@ column is the requirement.
   the model by one frame per source port, because threshold decisions count
   the cells of frames still arriving on other ports, which the model cannot
   see. The fill after reset must match the fill after power-on exactly.
+- `test_headroom_limit[worst-67]` shows its drop only because the pause
+  request rises at least about 6 cycles after the first beat of the cell that
+  enters XOFF (20 to 29 today). A design that met the 40-cycle bound with an
+  earlier rise would fail that case without breaking the specification.
+- The egress pause check of the pause-loop tests counts the bytes of frames
+  sent after the rise, not the stored words of the frames picked before it,
+  which is looser than the rule when frames are edited on the way out.
+- The entry layout of the duplicate discard table is declared in both
+  `kf_ddt` and `kf_ddt_match`, because it depends on `NUM_PORTS`. Lint and an
+  assertion catch a width mismatch, but not a change of field order in only
+  one of them.
 - The macro mapping of the RAM wrappers is checked only by `make gate`, which
   runs three top-level tests on the synthesized netlist with the PDK's
   functional SRAM models. There is no unit test of the wrappers with macros.
