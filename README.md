@@ -71,7 +71,8 @@ or more each and can be left out with `make test PYTEST_ARGS='-m "not long"'`.
 The top-level tests run in parallel workers (pytest-xdist), half as many
 as `JOBS`, which defaults to the number of cores. CI runs `bash .ci/run`,
 which installs tshark, scapy, pytest and pytest-xdist and then runs
-`make lint elab test mutants formal coverage`.
+`make lint elab test mutants formal coverage`, which took 41 minutes on
+eight cores that were also running layouts.
 
 | Target | What it runs |
 |---|---|
@@ -105,8 +106,8 @@ column is the requirement.
 | Duplicate discard with the table 75% occupied | no duplicate, no false discard | 3,072 live entries, 3,000 second copies: 0 duplicates, 0 false discards, 0 stash overflows | `make test` (`tb_ddt`, `test_occupancy`) |
 | Lossless frame to an idle port, last byte in to first byte out | 40 cycles | 22 to 26 cycles; 22 to 23 in the plan's worst case (redundant GOOSE to nine ports meeting nine best-effort frame ends) | `make test` (`test_idle_port_latency`, `test_worst_case_latency`) |
 | Lossless frame to a busy port | one maximum-size frame | 388 cycles, limit 426 | `make test` (`test_busy_port_latency`) |
-| RTL line and branch coverage, top-level tests | 90% | 98.7% of lines, 98.5% of branches, every cover point of the test plan reached | `make coverage` |
-| Proofs at reduced sizes | pass | 12 of 12 tasks: scheduler wait bound unbounded, buffer cells and counts bounded at depth 15 to 19, duplicate discard exactly-once bounded at depth 20 | `make formal` |
+| RTL line and branch coverage, top-level tests | 90% | 98.3% of lines, 98.3% of branches, 34 of 34 cover points of the test plan reached | `make coverage` |
+| Proofs at reduced sizes | pass | 12 of 12 tasks: scheduler wait bound and free list unbounded, buffer cells and counts bounded at depth 13 to 19, duplicate discard exactly-once bounded at depth 20 | `make formal` |
 | Murphi models of the duplicate discard | no error | 642,072 and 10,541,431 states, no error | `make model` |
 | All 30 mutants | killed, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent with eqy (m03), 2 waived (m04, m25) | `make mutants` |
 | Synthesized netlist from X in Icarus, idle inputs | every control output known after reset | known from the first cycle after reset through the table clear and 500 cycles past it | `make gate` |
