@@ -18,7 +18,7 @@ VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -O2 \
 	-CFLAGS "$(SIM_OPT)" -MAKEFLAGS "OPT_FAST=$(SIM_OPT) OPT_SLOW=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT)" \
 	rtl/lint.vlt
 
-.PHONY: all lint elab test unit top-sim coverage mutants-unit mutants formal model synth clean
+.PHONY: all lint elab test unit top-sim coverage mutants-unit mutants formal model synth pnr clean
 
 all: lint elab test
 
@@ -82,6 +82,11 @@ formal:
 synth:
 	bash syn/synth.sh
 	$(PYTHON) syn/report.py
+
+# Layout of every unit on IHP SG13G2, outside CI. The summary runs even when
+# a unit's flow failed, so that every unit is listed.
+pnr:
+	bash syn/pnr.sh; status=$$?; $(PYTHON) syn/pnr_report.py && exit $$status
 
 # Murphi models of the duplicate discard protocol, outside CI
 model:

@@ -1,19 +1,38 @@
 # Kaifeng-TM on IHP SG13G2, stock OpenROAD flow
-export DESIGN_NAME = kf_tm_top
-export DESIGN_NICKNAME = kf_tm
 export PLATFORM = ihp-sg13g2
 
 KF_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 export KF_ROOT
 
-# Sources from the shipped file list, nested lists expanded
+# Unit to build on its own (make pnr), or the whole top level when empty.
+# Each unit is its module with the sources of its folder and rtl/common.
+KF_UNIT ?=
+KF_UNIT_DIRS = kf_ing_port:ing kf_egr_port:egr kf_sched:que kf_buf_mgr:buf \
+  kf_ddt:ddt kf_admit:adm kf_eof_pipe:pipe kf_queue_mgr:que kf_regs:regs \
+  kf_stats:regs
+
+ifeq ($(KF_UNIT),)
+export DESIGN_NAME = kf_tm_top
+export DESIGN_NICKNAME = kf_tm
+KF_SOURCES = cat $(KF_FILE_LIST)
+else
+KF_UNIT_DIR = $(patsubst $(KF_UNIT):%,%,$(filter $(KF_UNIT):%,$(KF_UNIT_DIRS)))
+ifeq ($(KF_UNIT_DIR),)
+$(error KF_UNIT $(KF_UNIT) is not one of the units)
+endif
+export DESIGN_NAME = $(KF_UNIT)
+export DESIGN_NICKNAME = $(KF_UNIT)
+KF_SOURCES = { grep '^rtl/common/' rtl/kf_tm.f; echo '-f rtl/$(KF_UNIT_DIR)/$(KF_UNIT_DIR).f'; }
+endif
+
+# Sources from the shipped file lists, nested lists expanded
 export KF_FILE_LIST ?= rtl/kf_tm.f
 export VERILOG_FILES = $(shell cd $(KF_ROOT) && \
   expand() { while read -r word path; do \
     if [ "$$word" = -f ]; then expand < "$$path"; \
     elif [ -n "$$word" ]; then echo "$(KF_ROOT)/$$word"; fi; \
   done; }; \
-  expand < $(KF_FILE_LIST))
+  $(KF_SOURCES) | expand)
 export SDC_FILE = $(KF_ROOT)/syn/constraint.sdc
 
 # Synthesis
@@ -56,9 +75,34 @@ export ADDITIONAL_FAST_LIBS = $(foreach m,$(KF_SRAMS),$(SRAM_DIR)/lib/$(m)_fast_
 export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
 
 # Floorplan
+export PDN_TCL = $(KF_ROOT)/syn/pdn.tcl
+ifeq ($(KF_UNIT),)
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 20
+else
+# Each unit gets a square die of the side below (um), with the core 20 um
+# inside. Macros and their halos set the size of the buffer manager, the
+# duplicate discard table and the queue manager, and the perimeter needed
+# for the ports sets it for the scheduler and the frame pipeline.
+KF_DIE_SIDE_kf_ing_port = 780
+KF_DIE_SIDE_kf_egr_port = 660
+KF_DIE_SIDE_kf_sched = 420
+KF_DIE_SIDE_kf_buf_mgr = 4200
+KF_DIE_SIDE_kf_ddt = 2700
+KF_DIE_SIDE_kf_admit = 1200
+KF_DIE_SIDE_kf_eof_pipe = 580
+KF_DIE_SIDE_kf_queue_mgr = 2800
+KF_DIE_SIDE_kf_regs = 860
+KF_DIE_SIDE_kf_stats = 1160
+KF_DIE_SIDE ?= $(KF_DIE_SIDE_$(KF_UNIT))
+export DIE_AREA = 0 0 $(KF_DIE_SIDE) $(KF_DIE_SIDE)
+export CORE_AREA = 20 20 $(shell expr $(KF_DIE_SIDE) - 20) $(shell expr $(KF_DIE_SIDE) - 20)
+endif
+
+# Thousands of configuration bits reach most units as ports, so pins are
+# placed one routing track apart instead of two
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Layout, used by make pnr
 export HOLD_SLACK_MARGIN = 0.2

@@ -1,0 +1,125 @@
+#!/usr/bin/env python3
+"""Summary of the make pnr reports, one row per unit."""
+
+import json
+import os
+import re
+import sys
+from pathlib import Path
+
+from report import CORNERS, PATHS_SHOWN, ReportError, parse_paths, parse_slack, parse_violators, read
+
+ROOT = Path(__file__).resolve().parent.parent
+WORK = Path(os.environ.get("KF_PNR_DIR", ROOT / "build" / "pnr"))
+UNITS = os.environ.get(
+    "KF_UNITS",
+    "kf_ing_port kf_egr_port kf_sched kf_buf_mgr kf_ddt kf_admit kf_eof_pipe kf_queue_mgr kf_regs kf_stats",
+).split()
+
+DESIGN_LINE = re.compile(
+    r"^cells (\d+) macros (\d+) cell_area (\d+) macro_area (\d+) die_area (\d+) unrouted (\d+)$")
+TIME_LINE = re.compile(r"^wall_seconds (\d+) status (\d+)$")
+DRC_METRIC = "detailedroute__route__drc_errors"
+
+
+def one_line(path, pattern):
+    lines = [line for line in read(path) if line.strip()]
+    if len(lines) != 1:
+        raise ReportError(f"{path}: expected one line, found {len(lines)}")
+    match = pattern.match(lines[0])
+    if not match:
+        raise ReportError(f"{path}: unparsed line: {lines[0]}")
+    return [int(value) for value in match.groups()]
+
+
+def drc_count(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    try:
+        metrics = json.loads(path.read_text())
+    except json.JSONDecodeError as error:
+        raise ReportError(f"{path}: {error}") from error
+    if DRC_METRIC not in metrics:
+        raise ReportError(f"{path}: no {DRC_METRIC}")
+    return int(metrics[DRC_METRIC])
+
+
+def unit_figures(unit):
+    home = WORK / unit
+    reports = home / "reports" / "ihp-sg13g2" / unit / "base"
+    logs = home / "logs" / "ihp-sg13g2" / unit / "base"
+    seconds, status = one_line(reports / "pnr_time.txt", TIME_LINE)
+    if status != 0:
+        raise ReportError(f"{unit}: flow failed with status {status}, see {home / 'pnr.log'}")
+    cells, macros, cell_area, macro_area, die_area, unrouted = one_line(reports / "pnr_design.txt", DESIGN_LINE)
+    figures = {
+        "cells": cells, "macros": macros, "cell_area": cell_area, "macro_area": macro_area,
+        "die_area": die_area, "unrouted": unrouted, "drc": drc_count(logs / "5_2_route.json"),
+        "minutes": seconds / 60, "slack": {}, "worst": {}, "violators": {},
+    }
+    for corner in CORNERS:
+        figures["slack"][corner] = parse_slack(reports / f"pnr_slack_{corner}.txt", corner)
+        figures["worst"][corner] = parse_paths(reports / f"pnr_setup_{corner}.rpt")[0]
+        figures["violators"][corner] = parse_violators(reports / f"pnr_violators_{corner}.rpt")
+        parse_paths(reports / f"pnr_hold_{corner}.rpt")
+    return figures
+
+
+def main():
+    results = {}
+    errors = []
+    for unit in UNITS:
+        try:
+            results[unit] = unit_figures(unit)
+        except ReportError as error:
+            errors.append(str(error))
+
+    print(f"{'unit':<14}{'cells':>8}{'macros':>7}{'die mm2':>9}{'setup slow':>11}{'setup fast':>11}"
+          f"{'hold slow':>10}{'hold fast':>10}{'drc':>6}{'unrouted':>9}{'minutes':>8}")
+    failing = []
+    for unit, fig in results.items():
+        slack = fig["slack"]
+        print(f"{unit:<14}{fig['cells']:>8}{fig['macros']:>7}{fig['die_area'] / 1e6:>9.2f}"
+              f"{slack['slow'][0]:>11.3f}{slack['fast'][0]:>11.3f}{slack['slow'][1]:>10.3f}{slack['fast'][1]:>10.3f}"
+              f"{fig['drc']:>6}{fig['unrouted']:>9}{fig['minutes']:>8.0f}")
+        for corner in CORNERS:
+            setup, hold = slack[corner]
+            if setup < 0 and not fig["violators"][corner]:
+                raise ReportError(f"{unit}: negative setup slack at {corner} but no failing endpoints listed")
+            if setup < 0 or hold < 0:
+                failing.append((unit, corner))
+        if fig["drc"] or fig["unrouted"]:
+            failing.append((unit, "routing"))
+
+    # Failing endpoints by register, worst first
+    for unit, corner in failing:
+        if corner == "routing":
+            print(f"\n{unit}: {results[unit]['drc']} DRC violations, {results[unit]['unrouted']} unrouted nets")
+            continue
+        groups = results[unit]["violators"][corner]
+        if not groups:
+            print(f"\n{unit}, {corner} corner: hold violated, see pnr_hold_{corner}.rpt")
+            continue
+        total = sum(count for count, _ in groups.values())
+        print(f"\n{unit}, {corner} corner: {total} failing setup endpoints in {len(groups)} registers")
+        for register, (count, slack) in sorted(groups.items(), key=lambda item: item[1][1])[:PATHS_SHOWN]:
+            print(f"  {slack:8.3f} {count:6d}  {register}")
+        start, end, slack = results[unit]["worst"][corner]
+        print(f"  worst path: {start} -> {end} ({slack:.3f})")
+
+    for error in errors:
+        print(f"pnr_report.py: {error}", file=sys.stderr)
+    if errors:
+        return 1
+    if failing:
+        print("\nlayout not clean at 80 MHz")
+        return 2
+    return 0
+
+
+if __name__ == "__main__":
+    try:
+        sys.exit(main())
+    except ReportError as error:
+        print(f"pnr_report.py: {error}", file=sys.stderr)
+        sys.exit(1)
