@@ -7,9 +7,9 @@ export KF_ROOT
 # Unit to build on its own (make pnr), or the whole top level when empty.
 # Each unit is its module with the sources of its folder and rtl/common.
 KF_UNIT ?=
-KF_UNIT_DIRS = kf_ing_port:ing kf_egr_port:egr kf_sched:que kf_buf_mgr:buf \
-  kf_ddt:ddt kf_admit:adm kf_eof_pipe:pipe kf_queue_mgr:que kf_regs:regs \
-  kf_stats:regs
+KF_UNIT_DIRS = kf_ing_port:ing kf_egr_port:egr kf_egr_port_ring:egr kf_sched:que \
+  kf_buf_mgr:buf kf_ddt:ddt kf_admit:adm kf_eof_pipe:pipe kf_queue_mgr:que \
+  kf_regs:regs kf_stats:regs
 
 ifeq ($(KF_UNIT),)
 export DESIGN_NAME = kf_tm_top
@@ -20,8 +20,14 @@ KF_UNIT_DIR = $(patsubst $(KF_UNIT):%,%,$(filter $(KF_UNIT):%,$(KF_UNIT_DIRS)))
 ifeq ($(KF_UNIT_DIR),)
 $(error KF_UNIT $(KF_UNIT) is not one of the units)
 endif
-export DESIGN_NAME = $(KF_UNIT)
+export DESIGN_NAME = $(patsubst %_ring,%,$(KF_UNIT))
 export DESIGN_NICKNAME = $(KF_UNIT)
+# An egress port on an interlink (port 8) inserts the redundancy tag or
+# trailer, which an edge port never does, so it is laid out as a unit of
+# its own
+ifneq ($(filter %_ring,$(KF_UNIT)),)
+export VERILOG_TOP_PARAMS = PORT 8
+endif
 KF_SOURCES = { grep '^rtl/common/' rtl/kf_tm.f; echo '-f rtl/$(KF_UNIT_DIR)/$(KF_UNIT_DIR).f'; }
 endif
 
@@ -87,6 +93,7 @@ else
 # for the ports sets it for the scheduler and the frame pipeline.
 KF_DIE_SIDE_kf_ing_port = 780
 KF_DIE_SIDE_kf_egr_port = 660
+KF_DIE_SIDE_kf_egr_port_ring = 660
 KF_DIE_SIDE_kf_sched = 420
 KF_DIE_SIDE_kf_buf_mgr = 4200
 KF_DIE_SIDE_kf_ddt = 2700

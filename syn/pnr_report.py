@@ -13,11 +13,12 @@ ROOT = Path(__file__).resolve().parent.parent
 WORK = Path(os.environ.get("KF_PNR_DIR", ROOT / "build" / "pnr"))
 UNITS = os.environ.get(
     "KF_UNITS",
-    "kf_ing_port kf_egr_port kf_sched kf_buf_mgr kf_ddt kf_admit kf_eof_pipe kf_queue_mgr kf_regs kf_stats",
+    "kf_ddt kf_admit kf_stats kf_buf_mgr kf_queue_mgr kf_regs kf_ing_port kf_egr_port kf_egr_port_ring "
+    "kf_eof_pipe kf_sched",
 ).split()
 
 DESIGN_LINE = re.compile(
-    r"^cells (\d+) macros (\d+) cell_area (\d+) macro_area (\d+) die_area (\d+) unrouted (\d+)$")
+    r"^cells (\d+) macros (\d+) cell_area (\d+) macro_area (\d+) die_area (\d+) unrouted (\d+) grid_ok ([01])$")
 TIME_LINE = re.compile(r"^wall_seconds (\d+) status (\d+)$")
 DRC_METRIC = "detailedroute__route__drc_errors"
 
@@ -51,10 +52,11 @@ def unit_figures(unit):
     seconds, status = one_line(reports / "pnr_time.txt", TIME_LINE)
     if status != 0:
         raise ReportError(f"{unit}: flow failed with status {status}, see {home / 'pnr.log'}")
-    cells, macros, cell_area, macro_area, die_area, unrouted = one_line(reports / "pnr_design.txt", DESIGN_LINE)
+    cells, macros, cell_area, macro_area, die_area, unrouted, grid_ok = one_line(
+        reports / "pnr_design.txt", DESIGN_LINE)
     figures = {
         "cells": cells, "macros": macros, "cell_area": cell_area, "macro_area": macro_area,
-        "die_area": die_area, "unrouted": unrouted, "drc": drc_count(logs / "5_2_route.json"),
+        "die_area": die_area, "unrouted": unrouted, "grid_ok": grid_ok, "drc": drc_count(logs / "5_2_route.json"),
         "minutes": seconds / 60, "slack": {}, "worst": {}, "violators": {},
     }
     for corner in CORNERS:
@@ -74,12 +76,12 @@ def main():
         except ReportError as error:
             errors.append(str(error))
 
-    print(f"{'unit':<14}{'cells':>8}{'macros':>7}{'die mm2':>9}{'setup slow':>11}{'setup fast':>11}"
+    print(f"{'unit':<18}{'cells':>8}{'macros':>7}{'die mm2':>9}{'setup slow':>11}{'setup fast':>11}"
           f"{'hold slow':>10}{'hold fast':>10}{'drc':>6}{'unrouted':>9}{'minutes':>8}")
     failing = []
     for unit, fig in results.items():
         slack = fig["slack"]
-        print(f"{unit:<14}{fig['cells']:>8}{fig['macros']:>7}{fig['die_area'] / 1e6:>9.2f}"
+        print(f"{unit:<18}{fig['cells']:>8}{fig['macros']:>7}{fig['die_area'] / 1e6:>9.2f}"
               f"{slack['slow'][0]:>11.3f}{slack['fast'][0]:>11.3f}{slack['slow'][1]:>10.3f}{slack['fast'][1]:>10.3f}"
               f"{fig['drc']:>6}{fig['unrouted']:>9}{fig['minutes']:>8.0f}")
         for corner in CORNERS:
@@ -90,22 +92,28 @@ def main():
                 failing.append((unit, corner))
         if fig["drc"] or fig["unrouted"]:
             failing.append((unit, "routing"))
+        if not fig["grid_ok"]:
+            failing.append((unit, "grid"))
 
     # Failing endpoints by register, worst first
-    for unit, corner in failing:
-        if corner == "routing":
+    for unit, kind in failing:
+        if kind == "grid":
+            print(f"\n{unit}: power grid not connected, see pnr_grid_VDD.rpt and pnr_grid_VSS.rpt")
+            continue
+        if kind == "routing":
             print(f"\n{unit}: {results[unit]['drc']} DRC violations, {results[unit]['unrouted']} unrouted nets")
             continue
+        corner = kind
         groups = results[unit]["violators"][corner]
-        if not groups:
+        if groups:
+            total = sum(count for count, _ in groups.values())
+            print(f"\n{unit}, {corner} corner: {total} failing setup endpoints in {len(groups)} registers")
+            for register, (count, slack) in sorted(groups.items(), key=lambda item: item[1][1])[:PATHS_SHOWN]:
+                print(f"  {slack:8.3f} {count:6d}  {register}")
+            start, end, slack = results[unit]["worst"][corner]
+            print(f"  worst path: {start} -> {end} ({slack:.3f})")
+        if results[unit]["slack"][corner][1] < 0:
             print(f"\n{unit}, {corner} corner: hold violated, see pnr_hold_{corner}.rpt")
-            continue
-        total = sum(count for count, _ in groups.values())
-        print(f"\n{unit}, {corner} corner: {total} failing setup endpoints in {len(groups)} registers")
-        for register, (count, slack) in sorted(groups.items(), key=lambda item: item[1][1])[:PATHS_SHOWN]:
-            print(f"  {slack:8.3f} {count:6d}  {register}")
-        start, end, slack = results[unit]["worst"][corner]
-        print(f"  worst path: {start} -> {end} ({slack:.3f})")
 
     for error in errors:
         print(f"pnr_report.py: {error}", file=sys.stderr)

@@ -68,7 +68,15 @@ foreach net [$block getNets] {
   }
 }
 
+# Every cell and macro supply pin reaches the grid
+set grid_ok 1
+foreach net {VDD VSS} {
+  if { [catch { check_power_grid -net $net -error_file $out/pnr_grid_$net.rpt }] } {
+    set grid_ok 0
+  }
+}
+
 set fh [open $out/pnr_design.txt w]
-puts $fh [format "cells %d macros %d cell_area %.0f macro_area %.0f die_area %.0f unrouted %d" \
-  $cells $macros $cell_area $macro_area $die_area $unrouted]
+puts $fh [format "cells %d macros %d cell_area %.0f macro_area %.0f die_area %.0f unrouted %d grid_ok %d" \
+  $cells $macros $cell_area $macro_area $die_area $unrouted $grid_ok]
 close $fh
