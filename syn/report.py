@@ -22,6 +22,7 @@ END_SKIP = [
     re.compile(r"^\s*Required\s+Actual$"),
     re.compile(r"^Endpoint\s+Delay\s+Delay\s+Slack$"),
     re.compile(r"^-+$"),
+    re.compile(r"^No paths found\.$"),
 ]
 END_ROW = re.compile(r"^(\S+) \(([^)]+)\)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+) \(VIOLATED\)$")
 END_NAME = re.compile(r"^(\S+) \(([^)]+)\)$")
