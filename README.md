@@ -81,6 +81,7 @@ formal coverage`, about 25 minutes on eight cores.
 | `make mutants` | all 30 mutants, each against its test (outside CI) |
 | `make model` | the Murphi models (outside CI) |
 | `make synth` | full-size synthesis and timing on IHP SG13G2 (outside CI) |
+| `make pnr` | layout of every unit at full size on IHP SG13G2, routed and timed at both corners (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, rumur,
 the OpenROAD flow with the IHP SG13G2 kit, Python 3.11 with scapy and pytest,
