@@ -107,6 +107,12 @@ export DIE_AREA = 0 0 $(KF_DIE_SIDE) $(KF_DIE_SIDE)
 export CORE_AREA = 20 20 $(shell expr $(KF_DIE_SIDE) - 20) $(shell expr $(KF_DIE_SIDE) - 20)
 endif
 
+# Tracks at the technology LEF pitches (Metal2 and Metal4 at 0.48 um, on
+# the cell pins) instead of the platform's. The platform's pitches do not
+# divide the site and row, which made nearly every placed cell a pattern of
+# its own for the router's pin access and took it from minutes to hours.
+export MAKE_TRACKS = $(KF_ROOT)/syn/tracks.tcl
+
 # Thousands of configuration bits reach most units as ports, so pins are
 # placed one routing track apart instead of two
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks

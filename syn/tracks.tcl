@@ -1,0 +1,2 @@
+# Routing tracks at the pitches of the technology LEF
+make_tracks
