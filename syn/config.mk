@@ -119,3 +119,5 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Layout, used by make pnr
 export HOLD_SLACK_MARGIN = 0.2
+export PRE_CTS_TCL = $(KF_ROOT)/syn/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(KF_ROOT)/syn/repair.tcl
