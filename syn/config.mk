@@ -89,16 +89,17 @@ export CORE_MARGIN ?= 20
 else
 # Each unit gets a square die of the side below (um), with the core 20 um
 # inside. Macros and their halos set the size of the buffer manager, the
-# duplicate discard table and the queue manager, and the perimeter needed
-# for the ports sets it for the scheduler and the frame pipeline.
-KF_DIE_SIDE_kf_ing_port = 780
-KF_DIE_SIDE_kf_egr_port = 660
-KF_DIE_SIDE_kf_egr_port_ring = 660
-KF_DIE_SIDE_kf_sched = 420
+# duplicate discard table and the queue manager. The pins of the ports, two
+# routing tracks apart, set it for the ports, the scheduler and the frame
+# pipeline, whose configuration inputs run to thousands of bits.
+KF_DIE_SIDE_kf_ing_port = 820
+KF_DIE_SIDE_kf_egr_port = 760
+KF_DIE_SIDE_kf_egr_port_ring = 760
+KF_DIE_SIDE_kf_sched = 660
 KF_DIE_SIDE_kf_buf_mgr = 4200
 KF_DIE_SIDE_kf_ddt = 2700
 KF_DIE_SIDE_kf_admit = 1200
-KF_DIE_SIDE_kf_eof_pipe = 580
+KF_DIE_SIDE_kf_eof_pipe = 1050
 KF_DIE_SIDE_kf_queue_mgr = 2800
 KF_DIE_SIDE_kf_regs = 860
 KF_DIE_SIDE_kf_stats = 1160
@@ -112,10 +113,6 @@ endif
 # divide the site and row, which made nearly every placed cell a pattern of
 # its own for the router's pin access and took it from minutes to hours.
 export MAKE_TRACKS = $(KF_ROOT)/syn/tracks.tcl
-
-# Thousands of configuration bits reach most units as ports, so pins are
-# placed one routing track apart instead of two
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Layout, used by make pnr
 export HOLD_SLACK_MARGIN = 0.2
