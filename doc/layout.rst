@@ -291,7 +291,9 @@ Two first attempts were stopped and changed the configuration:
   the units with thousands of port bits were enlarged.
 
 The buffer manager fails setup by up to 10.3 ns at the slow corner and
-1.6 ns at the fast corner after clock tree synthesis, in 568 endpoints. The
+1.6 ns at the fast corner, in 568 endpoints, when its database after clock
+tree synthesis (``4_cts.odb``) is timed per corner with placement
+parasitics. The flow's own report gives -7.86 ns for the same stage. The
 worst paths start at the bank bit of a write request (``i_wr_req[*].cell_id``
 bit 0) and pass through the read round robin (``u_arb.u_rd_rr``) and then
 the write pick into ``u_arb.bank_addr_r``, or straight out to
