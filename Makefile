@@ -25,7 +25,7 @@ VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -O2 \
 	-CFLAGS "$(SIM_OPT)" -MAKEFLAGS "OPT_FAST=$(SIM_OPT) OPT_SLOW=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT)" \
 	rtl/lint.vlt
 
-.PHONY: all lint elab test unit top-sim coverage mutants formal model synth gate clean
+.PHONY: all lint elab test unit top-sim coverage mutants formal model synth pnr gate clean
 
 all: lint elab test
 
@@ -89,7 +89,12 @@ synth:
 	bash syn/synth.sh
 	$(PYTHON) syn/report.py
 
-# Gate-level checks on the netlist of make synth, outside CI
+# Layout of every unit on IHP SG13G2, then the gate-level checks, outside CI.
+# The summary runs even when a unit's flow failed, so that every unit is listed.
+pnr:
+	bash syn/pnr.sh; status=$$?; $(PYTHON) syn/pnr_report.py && $(MAKE) gate && exit $$status
+
+# Gate-level checks on the netlist of make synth
 GATE_NETLIST ?= $(BUILD)/synth/results/ihp-sg13g2/kf_tm/base/1_2_yosys.v
 gate:
 	GATE_BUILD=$(abspath $(BUILD)/gate) GATE_JOBS=$(JOBS) PYTHON=$(PYTHON) bash dv/gate/run.sh $(GATE_NETLIST)

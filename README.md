@@ -84,7 +84,8 @@ eight cores that were also running layouts.
 | `make mutants` | all 30 mutants, each against its test |
 | `make model` | the Murphi models (outside CI) |
 | `make synth` | full-size synthesis and timing on IHP SG13G2 (outside CI) |
-| `make gate` | gate-level checks of the `make synth` netlist: reset from X in Icarus, top-level tests in Verilator (outside CI, to run with `make pnr`) |
+| `make pnr` | layout of every unit at full size on IHP SG13G2, routed and timed at both corners, then `make gate` (outside CI) |
+| `make gate` | gate-level checks of the `make synth` netlist: reset from X in Icarus, top-level tests in Verilator (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, rumur,
 the OpenROAD flow with the IHP SG13G2 kit, Python 3.11 with scapy and pytest,
