@@ -1,8 +1,8 @@
 Layout
 ======
 
-The full block has about 730,000 cells and 70 SRAM macros (``make synth``),
-far past the 40,000 cells that the stock OpenROAD flow takes in one run here.
+The full block has about 420,000 cells and 70 SRAM macros after synthesis
+(``make synth``), far past the 40,000 cells that the stock OpenROAD flow takes in one run here.
 So we lay it out unit by unit, at full size, and every distinct unit once.
 The ten ingress ports, egress ports and schedulers differ only in their
 ``PORT`` parameter, so one of each is laid out. The egress port on an
@@ -70,7 +70,8 @@ to a unit's list is picked up without a change to the flow.
 Running it
 ----------
 
-``make pnr`` runs ``syn/pnr.sh`` and then ``syn/pnr_report.py``. For each
+``make pnr`` runs ``syn/pnr.sh``, then ``syn/pnr_report.py`` and then the
+gate-level checks (``make gate``). For each
 unit the script starts the flow from a clean state in
 ``build/pnr/<unit>``, runs it to a routed design, runs the flow's final
 report step (parasitic extraction with the platform's RCX rules) and then
@@ -322,5 +323,4 @@ or unrouted net count yet, and no ``make pnr`` summary. ``make pnr`` does not
 lay out the top level, and nothing checks the paths between units. The
 interlink ingress port (port 8) is not laid out. The layout is checked by the router's DRC and a power grid
 connectivity check only. Neither the GDS merge nor KLayout DRC, LVS or IR
-drop analysis is run. The gate-level test of the netlist from X is a
-separate target (``make gate``).
+drop analysis is run.
