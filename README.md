@@ -114,7 +114,7 @@ column is the requirement.
 | All 30 mutants | killed, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent with eqy (m03), 2 waived (m04, m25) | `make mutants` |
 | Synthesized netlist from X in Icarus, idle inputs | every control output known after reset | known from the first cycle after reset through the table clear and 500 cycles past it | `make gate` |
 | Top-level tests on the synthesized netlist | one test passes | 3 of 3 passed (`test_unicast_full_rate`, `test_forward_mask`, `test_copies_same_cycle[prp]`), also on the floorplan netlist | `make gate` |
-| Full-size synthesis on IHP SG13G2, timed after the floorplan step | 80 MHz | 511,252 instances (422,016 after synthesis, the rest tie cells), 70 SRAM macros, 23.60 mm² (macros 15.02 mm²); worst setup slack +2.204 ns slow, +5.868 ns fast; hold -0.993 ns at SRAM inputs before the clock tree | `make synth` |
+| Full-size synthesis on IHP SG13G2, timed after the floorplan step | 80 MHz | 511,252 instances (422,016 after synthesis, the rest tie cells), 70 SRAM macros, 23.60 mm² (macros 15.02 mm²); worst setup slack +2.204 ns slow, +5.868 ns fast; hold -0.993 ns at SRAM inputs before the clock tree; run before three small RTL changes listed in `doc/synthesis.rst` | `make synth` |
 
 ## Known issues
 
