@@ -315,11 +315,51 @@ port budgets. At the top level ``i_addr`` is the APB address itself and
 ``o_rdata`` is captured by ``kf_regs``, so that path is only as long as the
 two budgets suggest if ``kf_regs`` also spends 3.75 ns on it.
 
+Second run of the small units
+-----------------------------
+
+The first runs above were stopped at 14:46, each still in global or detailed
+route. The six small units were then started again with ``syn/pnr.sh``
+(``KF_UNITS`` set to them, four side by side with two threads each) on a
+quiet machine. The table gives the state 40 minutes later, with the flow's
+own report after clock tree synthesis (``4_cts_final.rpt``), which is again
+not a sign-off figure. ``kf_regs`` and ``kf_egr_port_ring`` had not started.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst setup slack after clock tree synthesis (ns)
+     - Worst hold slack (ns)
+     - State
+   * - ``kf_sched``
+     - +1.67
+     - +0.20
+     - detailed route, 492 violations left in the second iteration
+   * - ``kf_egr_port``
+     - +2.92
+     - +0.20
+     - detailed route, first iteration
+   * - ``kf_ing_port``
+     - +0.05
+     - not reported
+     - detailed route, first iteration
+   * - ``kf_eof_pipe``
+     - -0.40
+     - -0.25
+     - global route
+
+``kf_eof_pipe`` fails on a path from the configuration input ``i_cfg``
+through the descriptor merge (``u_merge``) straight to the lookup output
+``o_lkp_sa``. Between two port budgets of 3.75 ns this leaves 5 ns, so the
+path must be registered in the unit or its budget checked at the top level.
+
 Not run
 -------
 
-No unit has finished its layout, so there is no routed figure, DRC count
-or unrouted net count yet, and no ``make pnr`` summary. ``make pnr`` does not
+No unit finished its layout in either run, so there is no routed figure,
+DRC count or unrouted net count yet, and ``syn/pnr_report.py`` has not read
+a complete set of reports. ``make pnr`` does not
 lay out the top level, and nothing checks the paths between units. The
 interlink ingress port (port 8) is not laid out. The layout is checked by the router's DRC and a power grid
 connectivity check only. Neither the GDS merge nor KLayout DRC, LVS or IR
