@@ -7,7 +7,8 @@ import re
 import sys
 from pathlib import Path
 
-from report import CORNERS, PATHS_SHOWN, ReportError, parse_paths, parse_slack, parse_violators, read
+from report import (CORNERS, ReportError, one_line, parse_paths, parse_slack, parse_violators,
+                    print_violators)
 
 ROOT = Path(__file__).resolve().parent.parent
 WORK = Path(os.environ.get("KF_PNR_DIR", ROOT / "build" / "pnr"))
@@ -21,16 +22,6 @@ DESIGN_LINE = re.compile(
     r"^cells (\d+) macros (\d+) cell_area (\d+) macro_area (\d+) die_area (\d+) unrouted (\d+) grid_ok ([01])$")
 TIME_LINE = re.compile(r"^wall_seconds (\d+) status (\d+)$")
 DRC_METRIC = "detailedroute__route__drc_errors"
-
-
-def one_line(path, pattern):
-    lines = [line for line in read(path) if line.strip()]
-    if len(lines) != 1:
-        raise ReportError(f"{path}: expected one line, found {len(lines)}")
-    match = pattern.match(lines[0])
-    if not match:
-        raise ReportError(f"{path}: unparsed line: {lines[0]}")
-    return [int(value) for value in match.groups()]
 
 
 def drc_count(path):
@@ -49,11 +40,11 @@ def unit_figures(unit):
     home = WORK / unit
     reports = home / "reports" / "ihp-sg13g2" / unit / "base"
     logs = home / "logs" / "ihp-sg13g2" / unit / "base"
-    seconds, status = one_line(reports / "pnr_time.txt", TIME_LINE)
+    seconds, status = (int(value) for value in one_line(reports / "pnr_time.txt", TIME_LINE))
     if status != 0:
         raise ReportError(f"{unit}: flow failed with status {status}, see {home / 'pnr.log'}")
-    cells, macros, cell_area, macro_area, die_area, unrouted, grid_ok = one_line(
-        reports / "pnr_design.txt", DESIGN_LINE)
+    cells, macros, cell_area, macro_area, die_area, unrouted, grid_ok = (
+        int(value) for value in one_line(reports / "pnr_design.txt", DESIGN_LINE))
     figures = {
         "cells": cells, "macros": macros, "cell_area": cell_area, "macro_area": macro_area,
         "die_area": die_area, "unrouted": unrouted, "grid_ok": grid_ok, "drc": drc_count(logs / "5_2_route.json"),
@@ -108,10 +99,7 @@ def main():
         if groups:
             total = sum(count for count, _ in groups.values())
             print(f"\n{unit}, {corner} corner: {total} failing setup endpoints in {len(groups)} registers")
-            for register, (count, slack) in sorted(groups.items(), key=lambda item: item[1][1])[:PATHS_SHOWN]:
-                print(f"  {slack:8.3f} {count:6d}  {register}")
-            start, end, slack = results[unit]["worst"][corner]
-            print(f"  worst path: {start} -> {end} ({slack:.3f})")
+            print_violators(groups, results[unit]["worst"][corner])
         if results[unit]["slack"][corner][1] < 0:
             print(f"\n{unit}, {corner} corner: hold violated, see pnr_hold_{corner}.rpt")
 

@@ -40,25 +40,27 @@ def read(path):
     return path.read_text().splitlines()
 
 
-def parse_design(path):
+def one_line(path, pattern):
+    """Fields of a report that holds exactly one line of the given form."""
     lines = [line for line in read(path) if line.strip()]
     if len(lines) != 1:
         raise ReportError(f"{path}: expected one line, found {len(lines)}")
-    match = DESIGN_LINE.match(lines[0])
+    match = pattern.match(lines[0])
     if not match:
         raise ReportError(f"{path}: unparsed line: {lines[0]}")
-    return tuple(int(value) for value in match.groups())
+    return match.groups()
+
+
+def parse_design(path):
+    return tuple(int(value) for value in one_line(path, DESIGN_LINE))
 
 
 def parse_slack(path, corner):
-    lines = [line for line in read(path) if line.strip()]
-    if len(lines) != 1:
-        raise ReportError(f"{path}: expected one line, found {len(lines)}")
-    match = SLACK_LINE.match(lines[0])
-    if not match or match.group(1) != corner:
-        raise ReportError(f"{path}: unparsed line: {lines[0]}")
-    setup = float(match.group(2))
-    hold = float(match.group(3))
+    name, setup, hold = one_line(path, SLACK_LINE)
+    if name != corner:
+        raise ReportError(f"{path}: slack of corner {name}, expected {corner}")
+    setup = float(setup)
+    hold = float(hold)
     if abs(setup) > NO_PATHS or abs(hold) > NO_PATHS:
         raise ReportError(f"{path}: no constrained paths")
     return setup, hold
@@ -120,6 +122,15 @@ def parse_violators(path):
     return groups
 
 
+def print_violators(groups, worst):
+    """Failing endpoints grouped by register, worst first, and the worst path."""
+    ranked = sorted(groups.items(), key=lambda item: item[1][1])
+    for register, (count, slack) in ranked[:PATHS_SHOWN]:
+        print(f"  {slack:8.3f} {count:6d}  {register}")
+    start, end, slack = worst
+    print(f"  worst path: {start} -> {end} ({slack:.3f})")
+
+
 def summary(stage):
     """Print one stage's figures; True when its timing fails."""
     instances, macros, area, macro_area = parse_design(REPORTS / f"{stage}_design.txt")
@@ -149,11 +160,7 @@ def summary(stage):
         failing = True
         total = sum(count for count, _ in groups.values())
         print(f"failing setup endpoints, {corner} corner: {total} in {len(groups)} registers")
-        ranked = sorted(groups.items(), key=lambda item: item[1][1])
-        for register, (count, slack) in ranked[:PATHS_SHOWN]:
-            print(f"  {slack:8.3f} {count:6d}  {register}")
-        start, end, slack = worst[corner][0]
-        print(f"  worst path: {start} -> {end} ({slack:.3f})")
+        print_violators(groups, worst[corner][0])
     if any(slacks[corner][1] < 0 for corner in CORNERS):
         # Hold is repaired after the clock tree is built, so make pnr judges it
         print("hold negative before the clock tree, see the hold reports")
