@@ -189,7 +189,14 @@ class TmModel:
         merged = (self.values[addr] & ~byte_mask | data & byte_mask) & reg.mask
         if rm.refused(addr, merged, self.values):
             return True
+
+        # PAUSE_EN and PFC_MAP change the request without a pair changing state
+        port, offset = divmod(addr - rm.PORT_BASE, rm.PORT_STRIDE)
+        mapped = 0 <= port < rm.NUM_PORTS and offset in (rm.PORT_CTRL, rm.PFC_MAP_LO, rm.PFC_MAP_HI)
+        before = self.pause_req(port) if mapped else 0
         self.values[addr] = merged
+        if mapped and self.pause_req(port) != before:
+            self.pause_history[port].append(self.pause_req(port))
         if addr == rm.HOLDOFF:
             self.holdoff = merged
         self._serve_all()
@@ -218,6 +225,8 @@ class TmModel:
         self._serve(port)
 
     def pause_req(self, port):
+        if not self.port_reg(port, rm.PORT_CTRL) & rm.PAUSE_EN:
+            return 0
         mask = 0
         for cls in range(rm.NUM_CLASSES):
             if self.is_lossless(cls) and self.xoff.get((port, cls)):

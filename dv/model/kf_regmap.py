@@ -200,4 +200,6 @@ def refused(addr, value, values):
             if port >= NUM_EDGE and value & PAUSE_EN:
                 return True
             return (value >> VLAN_SHIFT) & 0x3 == 3
+        if offset in (QUANTUM01, QUANTUM23, QUANTUM45, QUANTUM67):
+            return value & 0xFFFF == 0 or value >> 16 == 0
     return False
