@@ -93,6 +93,23 @@ Test plan
        the map does not name
    * - ``test_review.py``, ``test_corner.py``
      - the design review cases and the corner cases of the requirements
+   * - ``test_apb_traffic.py``
+     - counter and status reads while every port carries traffic, each one
+       checked never to go back and never to count a frame not yet begun,
+       and exactly against the model once idle; writes and reads back to
+       back and with idle cycles, writes refused or kept by the write just
+       before, counters read, cleared and read in consecutive transfers
+   * - ``test_cfg_traffic.py``
+     - ``PAUSE_EN`` cleared and set while pairs are in XOFF, ``XOFF`` and
+       ``XON`` moved across a pair's count, quanta and ``PFC_MAP`` rewritten
+       while queues are backlogged, random writes of pool sizes, ``ALPHA``,
+       thresholds, pause enables and quanta under overload with no lossless
+       frame lost and counters that add up
+   * - ``test_soak.py``
+     - ten seeds of 400 us with all ports at line rate: mixed sizes, classes,
+       errors, multicast and PRP pairs from both interlinks, every frame and
+       counter against the model, sequence numbers checked apart because the
+       pipeline may number close frames in another order
    * - ``tb_buf``
      - allocation, chains, multicast release in adjacent cycles, free engine,
        lossless reads first, one read for several ports, bank alternation,
