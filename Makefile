@@ -14,7 +14,7 @@ PYTEST_ARGS ?=
 
 RTL_F := rtl/kf_tm.f
 TOP := kf_tm_top
-UNITS := buf ddt adm
+UNITS := buf ddt adm stats
 
 # C++ optimization of simulation builds; the mutant runs build at -O0,
 # which compiles several times faster for their short tests.

@@ -116,6 +116,40 @@ For example, with the shared pool full, a start request in the cycle after a
 free credit of shared cells sees the freed room, while one in the same cycle
 may be refused.
 
+Register and counter timing
+---------------------------
+
+``kf_regs`` answers every APB transfer from flops. In the first access cycle
+it decodes the address, checks a write for refused values, and registers the
+response and the write, which lands at the end of the cycle in which
+``pready`` is high. The counters in ``kf_stats`` are too many to read through
+a multiplexer between two port budgets, so ``kf_stats`` registers the read
+and the statistics window (0x800 to 0xFFF) takes one more wait state. The
+table gives the timing at the ports of ``kf_stats``, which its unit testbench
+holds the RTL to.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Answer or effect
+   * - Event (``i_rx_evt``, ``i_tx_evt``, ``i_evt_*``), cycle t
+     - Registered on entry and counted at the end of cycle t + 1
+   * - Read (``i_rd`` with ``i_addr``), cycle t
+     - ``o_rdata`` in cycle t + 1 holds the count of cycle t, so it leaves
+       out the events counted at the end of cycle t
+   * - Any ``i_addr``, cycle t
+     - ``o_hit`` in cycle t + 1
+   * - Clear (``i_clr`` with ``i_addr``), cycle t
+     - The count becomes zero at the end of cycle t + 1, plus the events
+       counted in that cycle
+
+``kf_regs`` raises ``i_rd`` in the first access cycle of a counter read and
+``i_clr`` in the second access cycle of a counter write, so a read returns
+the count of the first access cycle and a clear lands with ``pready``. Every
+counter flop is fed from flops, which keeps the hold repair at the unit's
+inputs to the entry registers.
+
 Changes from the first plan
 ---------------------------
 

@@ -474,7 +474,12 @@ Order and meetings
    * - A table aging sweep and a lookup of the same entry
      - The lookup sees the entry either live or expired, never a mix. If
        the entry expired in that tick the copy is treated as new
-   * - An APB write to a counter and a counted event in the same cycle
+   * - An APB read of a counter and an event counted in its first access
+       cycle
+     - The read returns the count without the event. The next read includes
+       it
+   * - An APB write to a counter and an event counted in the cycle the
+       clear lands (``pready`` high)
      - The counter is cleared and the event counted, so it reads 1 (or the
        byte count) afterwards
    * - An APB write of 1 to an interrupt status bit and the event that sets
@@ -513,9 +518,12 @@ transfer while the logic behind it is in reset.
 Registers
 ---------
 
-Registers are 32 bits wide at 4-byte aligned addresses. Every APB transfer
+Registers are 32 bits wide at 4-byte aligned addresses. An APB transfer
 takes one wait state, so ``pready`` is low in the first cycle of the access
-phase and high in the second. ``pstrb`` selects the bytes written to RW
+phase and high in the second. A transfer to the statistics window (0x800 to
+0xFFF, mapped or not) takes two wait states, with ``pready`` high in the
+third cycle. A write takes effect at the end of the cycle in which ``pready``
+is high. ``pstrb`` selects the bytes written to RW
 registers. A write to an RO register is ignored. An address not in the tables,
 or not 4-byte aligned, returns ``pslverr`` with read data 0. A write of a
 refused value returns ``pslverr`` and changes nothing. Bits outside the listed
@@ -950,6 +958,10 @@ Statistics
 ~~~~~~~~~~
 
 Counters are 32 bits, wrap at 2^32, reset to 0, and are cleared by any write.
+Reading a counter does not change it. A read returns the count as it stood in
+the first access cycle, before that cycle's events are added. A write clears
+the counter at the end of the cycle in which ``pready`` is high. Events reach
+the counters a few cycles after they are seen at the ports.
 Port p has its counters at 0x800 + 0x40 * p.
 
 .. list-table::

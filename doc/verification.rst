@@ -4,7 +4,9 @@ Verification
 The block is checked at the top level against one Python transaction-level
 model, written from the interface specification without reading the RTL. The
 three hardest units, the buffer manager, the duplicate discard table and
-admission, also have testbenches of their own. The duplicate discard protocol
+admission, also have testbenches of their own. The statistics unit has a
+small one, because the cycle in which a counter read or clear meets an event
+cannot be set from the top level. The duplicate discard protocol
 was model-checked in Murphi before its RTL was written, and SymbiYosys proves
 the ownership, exactly-once and bounded-wait properties at reduced sizes.
 
@@ -113,6 +115,11 @@ Test plan
        ``PFC_MAP``, writes of sizes, ``ALPHA``, ``HEAD_PAIR``, ``XOFF`` and
        ``XON`` between operations, random traffic with and without
        configuration writes, reset in mid-traffic
+   * - ``tb_stats``
+     - a counter read meeting an event counted in its cycle and in the cycle
+       before, a clear meeting an event counted in the cycle it lands and in
+       the cycle before, random events on every input with reads and clears
+       of mapped and unmapped addresses, reset
 
 The admission testbench drives ``kf_admit`` as the ingress ports, frame
 pipeline, egress ports and buffer manager would, following the admission

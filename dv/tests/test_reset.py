@@ -39,13 +39,19 @@ def check_reads_after(log, model, start):
     return problems
 
 
+def first_access_end(reset, addr=0):
+    """Setup cycle, then one wait state, two in the statistics window, then pready."""
+    return reset.last + (4 if addr >= rm.STAT_BASE else 3)
+
+
 def check_first_access(log, addr=0, data=ID_VALUE):
-    """The access started in the first cycle after every reset, with one wait state."""
+    """The access started in the first cycle after every reset, with its wait states."""
     problems = []
     for reset in log.resets[1:]:
-        found = [record for record in log.apb if record.cycle == reset.last + 3]
+        end = first_access_end(reset, addr)
+        found = [record for record in log.apb if record.cycle == end]
         if not found:
-            problems.append(f"no APB access ended in cycle {reset.last + 3}")
+            problems.append(f"no APB access ended in cycle {end}")
         elif (found[0].addr, found[0].data, found[0].slverr) != (addr, data, False):
             problems.append(f"first access after reset: {found[0]}")
     return problems
@@ -336,7 +342,8 @@ def test_reset_first_cycle_read(addr):
     problems += check_first_access(log, addr, want & mask)
     if addr == rm.STATUS:
         problems = [line for line in problems if not line.startswith("first access")]
-        found = [record for record in log.apb if record.cycle == log.resets[1].last + 3]
+        found = [record for record in log.apb
+                 if record.cycle == first_access_end(log.resets[1], addr)]
         if not found or found[0].data & mask != want & mask or found[0].slverr:
             problems.append(f"first STATUS read after reset: {found}")
     assert not problems, "\n".join(problems)

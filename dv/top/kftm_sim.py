@@ -488,7 +488,8 @@ def tshark_fields(path, fields):
 
 
 def port_rule_problems(log):
-    """Testbench errors, and APB transfers that did not take exactly one wait state."""
+    """Testbench errors, and APB transfers with other than their wait states (one, two
+    in the statistics window)."""
     return log.run_problems() + [
         f"APB access at {addr:03x} ending in cycle {cycle} had {waits} wait states"
         for cycle, addr, waits in log.apb_waits]

@@ -6,6 +6,7 @@ module tb_top;
 
   localparam int WATCHDOG_CYCLES = 200_000;
   localparam int APB_TIMEOUT = 1_000;
+  localparam int STATS_BASE = 'h800;
   localparam int INIT_RESET_CYCLES = 8;
   localparam int EGRESS_LIMIT = 4096;
 
@@ -468,6 +469,11 @@ module tb_top;
     end
   end
 
+  // Wait states of a transfer, two in the statistics window
+  function automatic int apb_waits(input logic [APB_ADDR_W-1:0] addr);
+    return addr >= APB_ADDR_W'(STATS_BASE) ? 2 : 1;
+  endfunction
+
   // APB4 master, entered right after a clock edge
   task automatic apb_start(input bit write, input logic [APB_ADDR_W-1:0] addr,
                            input logic [31:0] data, input logic [3:0] strb);
@@ -494,7 +500,9 @@ module tb_top;
         $fatal(1, "tb_top: apb timeout");
       end
     end while (!pready);
-    if (waited != 2) log_line($sformatf("apbwait %0d %03x %0d", cycle, addr, waited - 1));
+    if (waited != apb_waits(addr) + 1) begin
+      log_line($sformatf("apbwait %0d %03x %0d", cycle, addr, waited - 1));
+    end
     if (write) begin
       log_line($sformatf("wr %0d %03x %08x %0d", cycle, addr, data, pslverr));
     end else begin

@@ -1,11 +1,12 @@
 // APB4 register block
 //
-// Every transfer takes one wait state. In the first access cycle we decode the
-// address, check a write for refused values and capture the read data, the
-// error flag, pready and the write (strobe, address and merged data) in flops.
-// The write lands from those flops at the end of the second cycle, when pready
-// is high. Port registers sit in kf_regs_port and the counters in kf_stats,
-// which answers within the first cycle.
+// A transfer takes one wait state, two in the statistics window. In the first
+// access cycle we decode the address, check a write for refused values and
+// capture the read data, the error flag, pready and the write (strobe, address
+// and merged data) in flops. The write lands from those flops at the end of
+// the cycle in which pready is high. Port registers sit in kf_regs_port and
+// the counters in kf_stats, which answers from flops a cycle later, so the
+// statistics window waits one more cycle for its hit and read data.
 
 // The size parameter shadows the package default so reduced builds can set it
 /* verilator lint_off VARHIDDEN */
@@ -120,6 +121,10 @@ module kf_regs
   // APB pipeline
   logic                             access_first;
   logic                             access_write;
+  logic                             respond;
+  logic                             stats_window;
+  logic                             stats_wait_r;
+  logic                             stats_wait_nxt;
   logic                             ready_r;
   logic      [          31:0]       rdata_r;
   logic      [          31:0]       rdata_nxt;
@@ -211,9 +216,18 @@ module kf_regs
     reset_value.xon         = XON_RESET;
   endfunction
 
+  // Access phase before pready
   assign access_first = i_psel && i_penable && !ready_r;
-  assign access_write = access_first && i_pwrite;
+  assign access_write = access_first && i_pwrite && !stats_wait_r;
   assign aligned      = (i_paddr[1:0] == 2'b00);
+
+  // The statistics window stays in the access phase for two cycles and
+  // answers in the second, once kf_stats has registered its read.
+  always_comb begin
+    stats_window   = i_paddr[APB_ADDR_W-1];
+    stats_wait_nxt = access_first && stats_window && !stats_wait_r;
+    respond        = access_first && (!stats_window || stats_wait_r);
+  end
 
   // Global registers, read side
   always_comb begin
@@ -410,7 +424,7 @@ module kf_regs
 
   // Statistics window
   assign o_stats_addr = i_paddr;
-  assign o_stats_rd   = access_first && !i_pwrite;
+  assign o_stats_rd   = access_first && !i_pwrite && !stats_wait_r;
   assign o_stats_clr  = stats_clear_r;
 
   // Write, captured in the first access cycle. The addressed registers change
@@ -420,7 +434,7 @@ module kf_regs
     access_current   = global_hit ? global_current : sel_port_rdata;
     write_data_nxt   = (access_current & ~byte_mask) | (i_pwdata & byte_mask);
     write_global_nxt = access_write && global_hit && !global_refuse;
-    stats_clear_nxt  = access_write && i_stats_hit;
+    stats_clear_nxt  = access_write && stats_window;
     irq_clear_nxt    = '0;
     if (access_write && global_hit && (i_paddr == ADDR_IRQ_STATUS)) begin
       irq_clear_nxt = i_pwdata[IRQ_W-1:0] & byte_mask[IRQ_W-1:0];
@@ -437,7 +451,7 @@ module kf_regs
     end else if (sel_port_hit) begin
       rdata_nxt = sel_port_rdata;
       error_nxt = i_pwrite && sel_port_refuse;
-    end else if (i_stats_hit) begin
+    end else if (stats_window && i_stats_hit) begin
       rdata_nxt = i_stats_rdata;
     end else begin
       error_nxt = 1'b1;
@@ -450,6 +464,7 @@ module kf_regs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_r        <= 1'b0;
+      stats_wait_r   <= 1'b0;
       rdata_r        <= '0;
       error_r        <= 1'b0;
       write_global_r <= 1'b0;
@@ -464,9 +479,10 @@ module kf_regs
       init_done_r    <= 1'b0;
       irq_r          <= 1'b0;
     end else begin
-      ready_r        <= access_first;
-      rdata_r        <= access_first ? rdata_nxt : '0;
-      error_r        <= access_first && error_nxt;
+      ready_r        <= respond;
+      stats_wait_r   <= stats_wait_nxt;
+      rdata_r        <= respond ? rdata_nxt : '0;
+      error_r        <= respond && error_nxt;
       write_global_r <= write_global_nxt;
       write_port_r   <= write_port_nxt;
       write_addr_r   <= i_paddr;
@@ -514,11 +530,20 @@ module kf_regs
   )));
 
   a_one_wait_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) access_first |=> o_pready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (access_first && !stats_window) |=> o_pready);
+
+  a_two_wait_states :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (access_first && stats_window && !stats_wait_r) |=> (!o_pready && stats_wait_r) ##1 o_pready);
 
   a_write_when_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (write_global_r || (|write_port_r) || (|irq_clear_r) || stats_clear_r) |-> o_pready);
+    (write_global_r || (|write_port_r) || (|irq_clear_r)) |-> o_pready);
+
+  // kf_stats registers the clear, so it lands with pready like the other writes
+  a_stats_clear_before_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stats_clear_r |=> o_pready);
 
   a_ready_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> (i_psel && i_penable));

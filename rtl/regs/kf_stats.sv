@@ -2,9 +2,10 @@
 //
 // Every counter is a 32-bit flop register that wraps, because up to ten
 // transmit events and a receive event can hit different counters in one
-// cycle. A register write clears the addressed counter, and an event in the
-// same cycle is still counted on top of the clear. Reads are combinational
-// and are captured by kf_regs.
+// cycle. Events and the clear strobe are registered on entry, so every
+// counter flop is fed from flops. A read captures the addressed counter in
+// a flop and a clear lands one cycle after its strobe, with the address
+// decoded in the strobe's own cycle.
 
 // The size parameter shadows the package default so reduced builds can set it
 /* verilator lint_off VARHIDDEN */
@@ -68,29 +69,43 @@ module kf_stats
 
   typedef logic [STAT_W-1:0] count_t;
 
-  count_t [  NUM_PORTS-1:0][PORT_STATS-1:0] port_count_r;
-  count_t [  NUM_PORTS-1:0][PORT_STATS-1:0] port_count_nxt;
-  count_t [  NUM_PORTS-1:0][PORT_STATS-1:0] port_inc;
-  count_t [BLOCK_STATS-1:0]                 block_count_r;
-  count_t [BLOCK_STATS-1:0]                 block_count_nxt;
-  count_t [BLOCK_STATS-1:0]                 block_inc;
-  logic                                     evt_drop_r;
-  logic                                     evt_drop_nxt;
+  count_t     [  NUM_PORTS-1:0][PORT_STATS-1:0] port_count_r;
+  count_t     [  NUM_PORTS-1:0][PORT_STATS-1:0] port_count_nxt;
+  count_t     [  NUM_PORTS-1:0][PORT_STATS-1:0] port_inc;
+  count_t     [BLOCK_STATS-1:0]                 block_count_r;
+  count_t     [BLOCK_STATS-1:0]                 block_count_nxt;
+  count_t     [BLOCK_STATS-1:0]                 block_inc;
+  logic                                         evt_drop_r;
+  logic                                         evt_drop_nxt;
+
+  // Events and clear, registered on entry
+  rx_evt_t                                      rx_evt_r;
+  port_mask_t                                   evt_dest_drop_r;
+  logic                                         evt_dup_r;
+  logic                                         evt_own_r;
+  logic                                         evt_overflow_r;
+  tx_evt_t    [  NUM_PORTS-1:0]                 tx_evt_r;
+  logic       [  NUM_PORTS-1:0]                 evt_pause_r;
+  logic                                         clear_r;
 
   // Address decode
-  logic                                     aligned;
-  logic                                     port_region;
-  logic                                     block_region;
-  logic   [ PORT_SEL_W-1:0]                 port_sel;
-  logic   [    INDEX_W-1:0]                 index;
-  logic                                     port_hit;
-  logic                                     block_hit;
+  logic                                         aligned;
+  logic                                         port_region;
+  logic                                         block_region;
+  logic       [ PORT_SEL_W-1:0]                 port_sel;
+  logic       [    INDEX_W-1:0]                 index;
+  logic                                         port_hit;
+  logic                                         block_hit;
 
-  // Decode of the previous cycle, for the clear
-  logic                                     clear_port_hit_r;
-  logic                                     clear_block_hit_r;
-  logic   [ PORT_SEL_W-1:0]                 clear_port_sel_r;
-  logic   [    INDEX_W-1:0]                 clear_index_r;
+  // Decode of the previous cycle, for the hit and the clear
+  logic                                         port_hit_r;
+  logic                                         block_hit_r;
+  logic       [ PORT_SEL_W-1:0]                 port_sel_r;
+  logic       [    INDEX_W-1:0]                 index_r;
+
+  // Read data
+  count_t                                       rdata_r;
+  count_t                                       rdata_nxt;
 
   function automatic logic admission_drop(input drop_t drop);
     admission_drop = (drop == DROP_REFUSED) || (drop == DROP_POOL) || (drop == DROP_ADMIT) ||
@@ -107,53 +122,48 @@ module kf_stats
 
     port_hit     = port_region && (int'(port_sel) < NUM_PORTS) && (int'(index) < PORT_STATS);
     block_hit    = block_region && (i_addr[9:6] == '0) && (int'(index) < BLOCK_STATS);
-    o_hit        = port_hit || block_hit;
   end
 
-  // Increments of this cycle
+  // Increments of the registered events
   always_comb begin
     port_inc  = '0;
     block_inc = '0;
 
-    if (i_rx_evt.valid && (int'(i_rx_evt.port) < NUM_PORTS)) begin
-      port_inc[i_rx_evt.port][STAT_RX_FRAMES] = count_t'(1);
-      port_inc[i_rx_evt.port][STAT_RX_BYTES]  = count_t'(i_rx_evt.len);
-      case (i_rx_evt.drop)
-        DROP_ERROR: port_inc[i_rx_evt.port][STAT_DROP_ERROR] = count_t'(1);
-        DROP_FRAMING: port_inc[i_rx_evt.port][STAT_DROP_FRAMING] = count_t'(1);
-        DROP_LONG: port_inc[i_rx_evt.port][STAT_DROP_LONG] = count_t'(1);
-        DROP_NODEST: port_inc[i_rx_evt.port][STAT_DROP_NODEST] = count_t'(1);
-        DROP_DUP, DROP_OWN: port_inc[i_rx_evt.port][STAT_DROP_DUP] = count_t'(1);
+    if (rx_evt_r.valid && (int'(rx_evt_r.port) < NUM_PORTS)) begin
+      port_inc[rx_evt_r.port][STAT_RX_FRAMES] = count_t'(1);
+      port_inc[rx_evt_r.port][STAT_RX_BYTES]  = count_t'(rx_evt_r.len);
+      case (rx_evt_r.drop)
+        DROP_ERROR: port_inc[rx_evt_r.port][STAT_DROP_ERROR] = count_t'(1);
+        DROP_FRAMING: port_inc[rx_evt_r.port][STAT_DROP_FRAMING] = count_t'(1);
+        DROP_LONG: port_inc[rx_evt_r.port][STAT_DROP_LONG] = count_t'(1);
+        DROP_NODEST: port_inc[rx_evt_r.port][STAT_DROP_NODEST] = count_t'(1);
+        DROP_DUP, DROP_OWN: port_inc[rx_evt_r.port][STAT_DROP_DUP] = count_t'(1);
         default: ;
       endcase
-      if (admission_drop(i_rx_evt.drop)) begin
-        port_inc[i_rx_evt.port][STAT_DROP_ADMIT] = count_t'(1);
-        block_inc[i_rx_evt.tclass]               = count_t'(1);
+      if (admission_drop(rx_evt_r.drop)) begin
+        port_inc[rx_evt_r.port][STAT_DROP_ADMIT] = count_t'(1);
+        block_inc[rx_evt_r.tclass]               = count_t'(1);
       end
     end
 
     for (int p = 0; p < NUM_PORTS; p++) begin
-      port_inc[p][STAT_TX_FRAMES]    = count_t'(i_tx_evt[p].sent);
-      port_inc[p][STAT_TX_BYTES]     = i_tx_evt[p].sent ? count_t'(i_tx_evt[p].len) : '0;
-      port_inc[p][STAT_TX_DROP]      = count_t'(i_evt_dest_drop[p]);
-      port_inc[p][STAT_TX_FLUSH]     = count_t'(i_tx_evt[p].flushed);
-      port_inc[p][STAT_PAUSE_EVENTS] = count_t'(i_evt_pause[p]);
+      port_inc[p][STAT_TX_FRAMES]    = count_t'(tx_evt_r[p].sent);
+      port_inc[p][STAT_TX_BYTES]     = tx_evt_r[p].sent ? count_t'(tx_evt_r[p].len) : '0;
+      port_inc[p][STAT_TX_DROP]      = count_t'(evt_dest_drop_r[p]);
+      port_inc[p][STAT_TX_FLUSH]     = count_t'(tx_evt_r[p].flushed);
+      port_inc[p][STAT_PAUSE_EVENTS] = count_t'(evt_pause_r[p]);
     end
 
-    block_inc[STAT_DUP_DISCARD]  = count_t'(i_evt_dup);
-    block_inc[STAT_OWN_REMOVED]  = count_t'(i_evt_own);
-    block_inc[STAT_DDT_OVERFLOW] = count_t'(i_evt_overflow);
+    block_inc[STAT_DUP_DISCARD]  = count_t'(evt_dup_r);
+    block_inc[STAT_OWN_REMOVED]  = count_t'(evt_own_r);
+    block_inc[STAT_DDT_OVERFLOW] = count_t'(evt_overflow_r);
   end
 
   // Clear, then count
-  // A clear comes in the second access cycle with the address unchanged since
-  // the first, so we take its decode from flops loaded in the first and keep
-  // the address decode out of the counter update.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int s = 0; s < PORT_STATS; s++) begin
-        if (i_clr && clear_port_hit_r && (int'(clear_port_sel_r) == p) &&
-            (int'(clear_index_r) == s)) begin
+        if (clear_r && port_hit_r && (int'(port_sel_r) == p) && (int'(index_r) == s)) begin
           port_count_nxt[p][s] = port_inc[p][s];
         end else begin
           port_count_nxt[p][s] = port_count_r[p][s] + port_inc[p][s];
@@ -162,10 +172,30 @@ module kf_stats
     end
 
     for (int s = 0; s < BLOCK_STATS; s++) begin
-      if (i_clr && clear_block_hit_r && (int'(clear_index_r) == s)) begin
+      if (clear_r && block_hit_r && (int'(index_r) == s)) begin
         block_count_nxt[s] = block_inc[s];
       end else begin
         block_count_nxt[s] = block_count_r[s] + block_inc[s];
+      end
+    end
+  end
+
+  // Read
+  always_comb begin
+    rdata_nxt = '0;
+    if (i_rd && port_hit) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int s = 0; s < PORT_STATS; s++) begin
+          if ((int'(port_sel) == p) && (int'(index) == s)) begin
+            rdata_nxt = port_count_r[p][s];
+          end
+        end
+      end
+    end else if (i_rd && block_hit) begin
+      for (int s = 0; s < BLOCK_STATS; s++) begin
+        if (int'(index) == s) begin
+          rdata_nxt = block_count_r[s];
+        end
       end
     end
   end
@@ -176,45 +206,45 @@ module kf_stats
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      clear_port_hit_r  <= 1'b0;
-      clear_block_hit_r <= 1'b0;
-      clear_port_sel_r  <= '0;
-      clear_index_r     <= '0;
-      port_count_r      <= '0;
-      block_count_r     <= '0;
-      evt_drop_r        <= 1'b0;
+      rx_evt_r        <= '0;
+      evt_dest_drop_r <= '0;
+      evt_dup_r       <= 1'b0;
+      evt_own_r       <= 1'b0;
+      evt_overflow_r  <= 1'b0;
+      tx_evt_r        <= '0;
+      evt_pause_r     <= '0;
+      clear_r         <= 1'b0;
+      port_hit_r      <= 1'b0;
+      block_hit_r     <= 1'b0;
+      port_sel_r      <= '0;
+      index_r         <= '0;
+      rdata_r         <= '0;
+      port_count_r    <= '0;
+      block_count_r   <= '0;
+      evt_drop_r      <= 1'b0;
     end else begin
-      clear_port_hit_r  <= port_hit;
-      clear_block_hit_r <= block_hit;
-      clear_port_sel_r  <= port_sel;
-      clear_index_r     <= index;
-      port_count_r      <= port_count_nxt;
-      block_count_r     <= block_count_nxt;
-      evt_drop_r        <= evt_drop_nxt;
+      rx_evt_r        <= i_rx_evt;
+      evt_dest_drop_r <= i_evt_dest_drop;
+      evt_dup_r       <= i_evt_dup;
+      evt_own_r       <= i_evt_own;
+      evt_overflow_r  <= i_evt_overflow;
+      tx_evt_r        <= i_tx_evt;
+      evt_pause_r     <= i_evt_pause;
+      clear_r         <= i_clr;
+      port_hit_r      <= port_hit;
+      block_hit_r     <= block_hit;
+      port_sel_r      <= port_sel;
+      index_r         <= index;
+      rdata_r         <= rdata_nxt;
+      port_count_r    <= port_count_nxt;
+      block_count_r   <= block_count_nxt;
+      evt_drop_r      <= evt_drop_nxt;
     end
   end
 
   assign o_evt_drop = evt_drop_r;
-
-  // Read
-  always_comb begin
-    o_rdata = '0;
-    if (i_rd && port_hit) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        for (int s = 0; s < PORT_STATS; s++) begin
-          if ((int'(port_sel) == p) && (int'(index) == s)) begin
-            o_rdata = port_count_r[p][s];
-          end
-        end
-      end
-    end else if (i_rd && block_hit) begin
-      for (int s = 0; s < BLOCK_STATS; s++) begin
-        if (int'(index) == s) begin
-          o_rdata = block_count_r[s];
-        end
-      end
-    end
-  end
+  assign o_hit      = port_hit_r || block_hit_r;
+  assign o_rdata    = rdata_r;
 
 `ifndef SYNTHESIS
   a_rx_port :
@@ -227,11 +257,11 @@ module kf_stats
       !(i_tx_evt[p].sent && i_tx_evt[p].flushed));
   end
 
-  a_clear_address_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clr |-> $stable(i_addr));
-
   a_access_one_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rd && i_clr));
+
+  a_read_data_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(i_rd) |-> (o_rdata == '0));
 `endif
 
 endmodule

@@ -1,0 +1,1 @@
+dv/unit/stats/tb_stats.sv

@@ -56,7 +56,7 @@ duplicate discard table handles HSR and PRP.
 | `dv/top/` | top-level testbench with MAC models and its Python runner |
 | `dv/model/` | Python transaction-level reference model |
 | `dv/tests/` | pytest top-level tests and the register header check |
-| `dv/unit/` | unit testbenches of the buffer manager, the duplicate discard table and admission |
+| `dv/unit/` | unit testbenches of the buffer manager, the duplicate discard table, admission and the statistics counters |
 | `dv/murphi/` | Murphi models of the duplicate discard protocol and pipeline |
 | `dv/formal/` | SymbiYosys harnesses at reduced sizes |
 | `dv/mutants/` | table of deliberate test bugs used to check the tests |
