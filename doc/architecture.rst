@@ -68,10 +68,13 @@ Path of a frame
 4. Once the last word has been accepted, the port sends its end-of-frame
    descriptor. Every frame that started sends one, dropped frames too, so the
    pipeline frees their cells and counts them.
-5. The frame pipeline takes one descriptor per cycle, lossless first. A
-   redundant frame from an interlink looks up the table. Every descriptor
-   follows the same fixed-length pipe of ``DDT_LKP_LAT + 2`` cycles, so no
-   frame overtakes another. Admission decides per destination, then the table
+5. The frame pipeline picks one descriptor per cycle, lossless first, into
+   its take register, and the ingress port sees its ready in the next cycle.
+   A redundant frame from an interlink looks up the table from the take
+   register and waits there until the table is ready, which holds every later
+   pick. From the take register every descriptor follows the same
+   fixed-length pipe of ``DDT_LKP_LAT + 2`` cycles, so no frame overtakes
+   another. Admission decides per destination, then the table
    is written with the destinations actually kept, the frame is appended to
    every kept queue in one cycle, its metadata is written, and its reference
    count is set to the number of destinations.
@@ -104,6 +107,9 @@ testbench holds the RTL to.
      - Counted by every decision of cycle t + 1 and later
    * - Change of ``i_cfg`` in cycle t
      - Used by every decision of cycle t + 2 and later
+   * - Change of ``xoff``, ``xon``, ``lossless``, ``pause_en`` or ``pfc_map``
+       in ``i_cfg``, cycle t
+     - ``o_pause_req`` follows in cycle t + 2, from a registered copy
    * - Pool choice or free credit for a pause pair, cycle t
      - ``o_pause_req`` and ``o_evt_pause`` follow by cycle t + 4
 

@@ -244,9 +244,10 @@ the cells of frames still arriving on other ports, so a threshold decision
 depends on what the other ports have received so far. Credits from dequeues and
 frees reach the counters a few cycles after the event. A decision sees each
 charge and each credit whole, so it sees a count from just before it or just
-after it, never a partial or any other value. Writes to pool sizes, ``ALPHA``,
-``XOFF`` and ``XON`` take effect for the next decision and never change a usage
-count. A size below its usage only stops new charges.
+after it, never a partial or any other value. A write to a pool size,
+``HEAD_PAIR`` or ``ALPHA`` is used by every decision from the second cycle
+after the register changes, and never changes a usage count. A size below its
+usage only stops new charges.
 
 Priority flow control
 ~~~~~~~~~~~~~~~~~~~~~
@@ -259,8 +260,12 @@ when it holds any headroom cell. It leaves XOFF only when its count is below
 ``o_pause_req[p][q] = OR over lossless classes c in XOFF on port p of PFC_MAP[p][c][q]``
 
 where ``PFC_MAP`` maps each class to the wire priorities that carry it on that
-port. The request of a port is zero from the cycle after its ``PAUSE_EN`` is
-cleared, while its pairs keep counting the pausing frames still in the buffer. The reset map is the identity (class c to priority c). Program it as the
+port. Admission registers its settings before it uses them, so a write of
+``XOFF``, ``XON``, ``LOSSLESS``, ``PAUSE_EN`` or ``PFC_MAP`` reaches
+``o_pause_req`` in the second cycle after the register changes. For example,
+the request of a port is zero from the second cycle after its ``PAUSE_EN`` is
+cleared, while its pairs keep counting the pausing frames still in the
+buffer. The reset map is the identity (class c to priority c). Program it as the
 inverse of ``PRIO_CLASS`` for the traffic the link partner sends, so that a
 relay whose GOOSE frames are tagged PCP 4 is paused on priority 4 although the
 frames are reclassified to priority 6.

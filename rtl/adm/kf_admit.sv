@@ -17,7 +17,10 @@ module kf_admit
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    // Only the pool, threshold and pause settings are used
+    /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Start of frame
     input  logic     [NUM_PORTS-1:0] i_sof_valid,
@@ -74,6 +77,10 @@ module kf_admit
                                     input logic pending);
     has_room = ((POOL_W + 1)'(used) + (POOL_W + 1)'(pending)) < (POOL_W + 1)'(size);
   endfunction
+
+  // Settings, registered on entry
+  cfg_t                                          cfg_r;
+  cfg_t                                          cfg_nxt;
 
   // Usage counters
   pool_cnt_t  [NUM_CLASSES-1:0]                  guar_used_r;
@@ -139,6 +146,26 @@ module kf_admit
   logic       [      SUM_W-1:0]                  credit_cells;
   step_t      [  NUM_PORTS-1:0][NUM_CLASSES-1:0] queue_step;
 
+  // Settings
+  // Every setting fans out to many compares, so we register the ones we read
+  // and let a write reach admission one cycle later. Other fields stay zero
+  // and are removed by synthesis.
+  always_comb begin
+    cfg_nxt             = '0;
+    cfg_nxt.guar_size   = i_cfg.guar_size;
+    cfg_nxt.shared_size = i_cfg.shared_size;
+    cfg_nxt.head_size   = i_cfg.head_size;
+    cfg_nxt.alpha       = i_cfg.alpha;
+    cfg_nxt.lossless    = i_cfg.lossless;
+    cfg_nxt.head_pair   = i_cfg.head_pair;
+    cfg_nxt.xoff        = i_cfg.xoff;
+    cfg_nxt.xon         = i_cfg.xon;
+    for (int p = 0; p < PAIR_PORTS; p++) begin
+      cfg_nxt.port[p].pause_en = i_cfg.port[p].pause_en;
+      cfg_nxt.port[p].pfc_map  = i_cfg.port[p].pfc_map;
+    end
+  end
+
   // Charge of the last grant
   always_comb begin
     charge_valid   = alloc_valid_r && (alloc_r.pool != POOL_NONE);
@@ -162,29 +189,29 @@ module kf_admit
     end
 
     free_shared = '0;
-    if (i_cfg.shared_size > shared_base) begin
-      free_shared = i_cfg.shared_size - shared_base;
+    if (cfg_r.shared_size > shared_base) begin
+      free_shared = cfg_r.shared_size - shared_base;
     end
     free_shared_charged = (free_shared != '0) ? free_shared - 1'b1 : '0;
 
     if (grant_valid && (grant_pool == POOL_SHARED)) begin
-      threshold_nxt = scale_room(free_shared_charged, i_cfg.alpha);
+      threshold_nxt = scale_room(free_shared_charged, cfg_r.alpha);
     end else begin
-      threshold_nxt = scale_room(free_shared, i_cfg.alpha);
+      threshold_nxt = scale_room(free_shared, cfg_r.alpha);
     end
   end
 
   // Room in the pools and queues
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      guar_room[c] = has_room(guar_used_r[c], i_cfg.guar_size[c], pending_guar[c]);
+      guar_room[c] = has_room(guar_used_r[c], cfg_r.guar_size[c], pending_guar[c]);
       for (int d = 0; d < NUM_PORTS; d++) begin
         below[c][d] = ((thr_t'(queue_used_r[d][c]) << 3) < threshold_r);
       end
     end
 
-    shared_room = has_room(shared_used_r, i_cfg.shared_size, pending_shared);
-    head_room   = has_room(head_used_r, i_cfg.head_size, pending_head);
+    shared_room = has_room(shared_used_r, cfg_r.shared_size, pending_shared);
+    head_room   = has_room(head_used_r, cfg_r.head_size, pending_head);
     buffer_full = (int'(total_used_r) + int'(charge_valid)) >= NUM_CELLS;
   end
 
@@ -323,7 +350,7 @@ module kf_admit
   ) u_pfc (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_cfg         (i_cfg),
+      .i_cfg         (cfg_r),
       .i_charge_valid(charge_valid && charge_pausing_r),
       .i_charge_port (alloc_r.port),
       .i_charge_class(charge_class_r),
@@ -369,6 +396,11 @@ module kf_admit
       charge_pausing_r <= grant_pausing;
       eod_keep_r       <= eod_keep_nxt;
     end
+  end
+
+  // The settings are loaded in reset too, so they match i_cfg when it ends
+  always_ff @(posedge i_clk) begin
+    cfg_r <= cfg_nxt;
   end
 
   assign o_sof_rsp_valid = sof_rsp_valid_r;

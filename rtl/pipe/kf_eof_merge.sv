@@ -1,9 +1,9 @@
 // End-of-frame descriptor merge.
 // We take at most one waiting descriptor per cycle into the frame pipeline,
 // lossless frames first and otherwise the oldest, with round robin between
-// descriptors that arrived in the same cycle. A redundant frame from an
-// interlink is taken only while the duplicate discard table can accept its
-// lookup, and younger frames of its class wait behind it.
+// descriptors that arrived in the same cycle. The pick is registered and the
+// port sees its ready in the next cycle, so no port input reaches a port
+// output in the same cycle.
 module kf_eof_merge
   import kf_tm_pkg::*;
 #(
@@ -16,7 +16,7 @@ module kf_eof_merge
     input logic      i_rst_n,
     input red_mode_t i_mode,
     input logic      i_fin_ready,
-    input logic      i_lkp_ready,
+    input logic      i_take_ready,
 
     input  logic  [NUM_PORTS-1:0] i_desc_valid,
     output logic  [NUM_PORTS-1:0] o_desc_ready,
@@ -34,6 +34,7 @@ module kf_eof_merge
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [NUM_PORTS-1:0][NUM_PORTS-1:0] matrix_t;
 
+  logic    [NUM_PORTS-1:0]                grant_r;
   logic    [NUM_PORTS-1:0]                waiting_r;
   logic    [NUM_PORTS-1:0]                waiting_nxt;
   logic    [NUM_PORTS-1:0][NUM_PORTS-1:0] older_r;
@@ -41,10 +42,9 @@ module kf_eof_merge
   matrix_t                                ahead_r;
   matrix_t                                ahead_nxt;
 
+  logic    [NUM_PORTS-1:0]                offered;
   logic    [NUM_PORTS-1:0]                arrive;
   logic    [NUM_PORTS-1:0]                lookup;
-  logic    [NUM_PORTS-1:0]                blocked;
-  logic    [NUM_PORTS-1:0]                held;
   logic    [NUM_PORTS-1:0]                eligible;
   logic    [NUM_PORTS-1:0]                lossless;
   logic    [NUM_PORTS-1:0]                eligible_lossless;
@@ -79,11 +79,13 @@ module kf_eof_merge
   end
 
   // Arrival order
-  // A descriptor that appears this cycle is younger than every one already
-  // waiting. The updated matrix is used at once, so a new arrival competes in
-  // its first cycle.
+  // A descriptor picked in the last cycle is still offered while its port sees
+  // the ready, so it is masked. A descriptor that appears this cycle is
+  // younger than every one already waiting. The updated matrix is used at
+  // once, so a new arrival competes in its first cycle.
   always_comb begin
-    arrive = i_desc_valid & ~waiting_r;
+    offered = i_desc_valid & ~grant_r;
+    arrive  = offered & ~waiting_r;
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int j = 0; j < NUM_PORTS; j++) begin
         if (i == j) begin
@@ -100,21 +102,8 @@ module kf_eof_merge
   end
 
   // Eligibility
-  // A frame held back for its lookup also holds every younger frame of its
-  // class, so frames reach each queue in arrival order. We do not narrow this
-  // to frames with a common destination: a frame held that way could in turn
-  // be passed by a younger one that shares a queue only with it.
   always_comb begin
-    blocked = i_desc_valid & lookup & {NUM_PORTS{~i_lkp_ready}};
-    for (int j = 0; j < NUM_PORTS; j++) begin
-      held[j] = 1'b0;
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        if (blocked[i] && older_nxt[i][j] && (i_desc[i].tclass == i_desc[j].tclass)) begin
-          held[j] = 1'b1;
-        end
-      end
-    end
-    eligible = i_desc_valid & ~blocked & ~held & {NUM_PORTS{i_fin_ready}};
+    eligible = offered & {NUM_PORTS{i_fin_ready && i_take_ready}};
     eligible_lossless = eligible & lossless;
   end
 
@@ -152,10 +141,9 @@ module kf_eof_merge
       take_bits     = take_bits | ({DESC_W{grant[i]}} & i_desc[i]);
       o_take_lookup = o_take_lookup | (grant[i] && lookup[i]);
     end
-    o_desc_ready = grant;
     o_take_valid = |grant;
     o_take_desc  = desc_t'(take_bits);
-    waiting_nxt  = i_desc_valid & ~grant;
+    waiting_nxt  = offered & ~grant;
 
     ahead_nxt    = ahead_r;
     for (int i = 0; i < NUM_PORTS; i++) begin
@@ -167,15 +155,19 @@ module kf_eof_merge
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      grant_r   <= '0;
       waiting_r <= '0;
       older_r   <= '0;
       ahead_r   <= tie_order(index_t'(NUM_PORTS - 1));
     end else begin
+      grant_r   <= grant;
       waiting_r <= waiting_nxt;
       older_r   <= older_nxt;
       ahead_r   <= ahead_nxt;
     end
   end
+
+  assign o_desc_ready = grant_r;
 
 `ifndef SYNTHESIS
   a_one_grant :
@@ -185,14 +177,13 @@ module kf_eof_merge
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (eligible != '0) |-> o_take_valid);
 
   a_grant_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant & ~i_desc_valid) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant & ~offered) == '0);
 
   a_take_fin_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_take_valid |-> i_fin_ready);
 
-  a_take_lkp_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (o_take_valid && o_take_lookup) |-> i_lkp_ready);
+  a_take_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_take_valid |-> i_take_ready);
 
   // Exactly one of two ports goes first on a tie
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_tie_rows

@@ -88,9 +88,15 @@ module kf_eof_pipe
     desc_t      desc;
   } decide_t;
 
-  logic                         take_valid;
-  logic                         take_lookup;
-  desc_t                        take_desc;
+  logic                         pick_valid;
+  logic                         pick_lookup;
+  desc_t                        pick_desc;
+  logic                         take_valid_r;
+  logic                         take_valid_nxt;
+  stage_t                       take_r;
+  stage_t                       take_nxt;
+  logic                         take_ready;
+  logic                         take_leave;
 
   logic       [DDT_LKP_LAT-1:0] stage_valid_r;
   logic       [DDT_LKP_LAT-1:0] stage_valid_nxt;
@@ -103,6 +109,7 @@ module kf_eof_pipe
   logic       [           15:0] holdoff_count_r;
   logic       [           15:0] holdoff_count_nxt;
   logic                         holdoff_started_r;
+  logic                         holdoff_active_r;
   seq_t                         node_seq_r;
   seq_t                         node_seq_nxt;
 
@@ -126,30 +133,44 @@ module kf_eof_pipe
       .i_rst_n      (i_rst_n),
       .i_mode       (i_cfg.red_mode),
       .i_fin_ready  (i_fin_ready),
-      .i_lkp_ready  (i_lkp_ready),
+      .i_take_ready (take_ready),
       .i_desc_valid (i_desc_valid),
       .o_desc_ready (o_desc_ready),
       .i_desc       (i_desc),
-      .o_take_valid (take_valid),
-      .o_take_lookup(take_lookup),
-      .o_take_desc  (take_desc)
+      .o_take_valid (pick_valid),
+      .o_take_lookup(pick_lookup),
+      .o_take_desc  (pick_desc)
   );
+
+  // Take register
+  // A lookup waits here for the table, which takes it only while ready, so
+  // the valid is the one output gated by an input. Every other pick leaves in
+  // the next cycle.
+  always_comb begin
+    take_leave     = take_valid_r && (!take_r.lookup || i_lkp_ready);
+    take_ready     = !take_valid_r || take_leave;
+    take_valid_nxt = pick_valid || (take_valid_r && !take_leave);
+    take_nxt       = take_r;
+    if (pick_valid) begin
+      take_nxt.lookup = pick_lookup;
+      take_nxt.mode   = i_cfg.red_mode;
+      take_nxt.desc   = pick_desc;
+    end
+  end
 
   // Table lookup
   always_comb begin
-    o_lkp_valid = take_valid && take_lookup;
-    o_lkp_sa    = take_desc.sa;
-    o_lkp_seq   = take_desc.red_seq;
-    o_lkp_link  = (take_desc.src == LINK_B_PORT);
-    o_lkp_dest  = take_desc.dest;
+    o_lkp_valid = take_valid_r && take_r.lookup && i_lkp_ready;
+    o_lkp_sa    = take_r.desc.sa;
+    o_lkp_seq   = take_r.desc.red_seq;
+    o_lkp_link  = (take_r.desc.src == LINK_B_PORT);
+    o_lkp_dest  = take_r.desc.dest;
   end
 
   // Delay line to the table result
   always_comb begin
-    stage_valid_nxt[0]  = take_valid;
-    stage_nxt[0].lookup = take_lookup;
-    stage_nxt[0].mode   = i_cfg.red_mode;
-    stage_nxt[0].desc   = take_desc;
+    stage_valid_nxt[0] = take_leave;
+    stage_nxt[0]       = take_r;
     for (int s = 1; s < DDT_LKP_LAT; s++) begin
       stage_valid_nxt[s] = stage_valid_r[s-1];
       stage_nxt[s]       = stage_r[s-1];
@@ -157,7 +178,8 @@ module kf_eof_pipe
   end
 
   // Hold-off after reset
-  // A HOLDOFF write restarts the wait in the cycle the new value is seen.
+  // A HOLDOFF write restarts the wait in the cycle the new value is seen. The
+  // frames see the hold-off state one cycle later, from a flop.
   always_comb begin
     if (i_cfg.holdoff_load || !holdoff_started_r) begin
       holdoff_left = i_cfg.holdoff;
@@ -196,7 +218,7 @@ module kf_eof_pipe
         end
       end
     end else if ((result.desc.drop == DROP_NONE) && (result.desc.src < LINK_A_PORT) &&
-                 holdoff_active) begin
+                 holdoff_active_r) begin
       decide_nxt.removed   = result.desc.dest & LINK_MASK;
       decide_nxt.desc.dest = result.desc.dest & ~LINK_MASK;
       if (decide_nxt.desc.dest == '0) begin
@@ -217,7 +239,7 @@ module kf_eof_pipe
     final_drop = (decide_r.eod && !kept) ? DROP_ADMIT : decide_r.desc.drop;
     edge_to_link  = kept && to_link && (decide_r.desc.src < LINK_A_PORT) &&
         ((decide_r.mode == MODE_PRP) || (decide_r.mode == MODE_HSR));
-    takes_seq  = edge_to_link && (decide_r.desc.red == RED_NONE);
+    takes_seq = edge_to_link && (decide_r.desc.red == RED_NONE);
     node_seq_nxt = node_seq_r + seq_t'(takes_seq);
     keep_count = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -287,22 +309,27 @@ module kf_eof_pipe
   // Control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stage_valid_r   <= '0;
-      decide_valid_r  <= 1'b0;
-      holdoff_count_r <= '0;
+      take_valid_r      <= 1'b0;
+      stage_valid_r     <= '0;
+      decide_valid_r    <= 1'b0;
+      holdoff_count_r   <= '0;
       holdoff_started_r <= 1'b0;
-      node_seq_r      <= '0;
+      holdoff_active_r  <= 1'b0;
+      node_seq_r        <= '0;
     end else begin
-      stage_valid_r   <= stage_valid_nxt;
-      decide_valid_r  <= decide_valid_nxt;
-      holdoff_count_r <= holdoff_count_nxt;
+      take_valid_r      <= take_valid_nxt;
+      stage_valid_r     <= stage_valid_nxt;
+      decide_valid_r    <= decide_valid_nxt;
+      holdoff_count_r   <= holdoff_count_nxt;
       holdoff_started_r <= 1'b1;
-      node_seq_r      <= node_seq_nxt;
+      holdoff_active_r  <= holdoff_active;
+      node_seq_r        <= node_seq_nxt;
     end
   end
 
   // Descriptor fields need no reset, the valid bits guard them
   always_ff @(posedge i_clk) begin
+    take_r   <= take_nxt;
     stage_r  <= stage_nxt;
     decide_r <= decide_nxt;
   end
@@ -330,11 +357,15 @@ module kf_eof_pipe
 
   a_stored_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (take_valid && (take_desc.drop == DROP_NONE)) |->
-                   ((take_desc.cells != '0) && (take_desc.dest != '0)));
+                   (pick_valid && (pick_desc.drop == DROP_NONE)) |->
+                   ((pick_desc.cells != '0) && (pick_desc.dest != '0)));
 
-  a_lookup_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lkp_valid |-> i_lkp_ready);
+  a_take_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (take_valid_r && !take_leave) |=>
+                   (take_valid_r && (take_r == $past(
+      take_r
+  ))));
 
   a_kept_stored :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_enq_valid |-> o_fin_valid);

@@ -474,11 +474,13 @@ module kf_tm_top
         (o_tx_tvalid[p] && $stable(o_tx_tdata[p]) && $stable(o_tx_tkeep[p]) &&
          $stable(o_tx_tlast[p]) && $stable(o_tx_tuser[p])));
 
-    // The request is registered, so it drops the cycle after PAUSE_EN clears
+    // Admission registers PAUSE_EN and then the request, so the request
+    // drops in the second cycle after PAUSE_EN clears
     if (p < NUM_EDGE) begin : g_edge
       a_pause_enabled :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (!cfg.port[p].pause_en && !$past(cfg.port[p].pause_en)) |-> (o_pause_req[p] == '0));
+        (!cfg.port[p].pause_en && !$past(cfg.port[p].pause_en) &&
+         !$past(cfg.port[p].pause_en, 2)) |-> (o_pause_req[p] == '0));
     end
   end
 `endif

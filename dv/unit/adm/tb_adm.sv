@@ -498,8 +498,10 @@ module tb_adm;
           ever_on |= hist_may[h][p][c];
         end
         for (int h = 0; h <= CFG_LAG; h++) begin
-          map_all &= cfg_hist[h].lossless[c] ? cfg_hist[h].port[p].pfc_map[c] : '0;
-          map_any |= cfg_hist[h].lossless[c] ? cfg_hist[h].port[p].pfc_map[c] : '0;
+          bit mapped;
+          mapped = cfg_hist[h].lossless[c] && cfg_hist[h].port[p].pause_en;
+          map_all &= mapped ? cfg_hist[h].port[p].pfc_map[c] : '0;
+          map_any |= mapped ? cfg_hist[h].port[p].pfc_map[c] : '0;
         end
         if (always_on) must |= map_all;
         if (ever_on) may |= map_any;
@@ -1041,9 +1043,6 @@ module tb_adm;
       $display("tb_adm: %0d passed, %0d failed", tests_passed, tests_failed + 1);
       $fatal(1, "tb_adm: cycle watchdog fired in %s", test_name);
     end
-    for (int h = CFG_LAG; h > 0; h--) begin
-      cfg_hist[h] = cfg_hist[h-1];
-    end
     if (rst_n && in_reset_seen) begin
       observe();
     end else if (!rst_n) begin
@@ -1070,6 +1069,10 @@ module tb_adm;
     ->ev_drive;
     #1;
     req_prev = cell_req;
+    // Entry v is the setting of v cycles before the decisions observed next
+    for (int h = CFG_LAG; h > 0; h--) begin
+      cfg_hist[h] = cfg_hist[h-1];
+    end
     cfg_hist[0] = cfg;
     ->ev_done;
   end
@@ -1744,6 +1747,48 @@ module tb_adm;
     end_test();
   endtask
 
+  // PAUSE_EN cleared in cycle w drops the request in cycle w + 2, not earlier,
+  // while the pair stays in XOFF. Setting it again raises the request the
+  // same way.
+  task automatic test_pause_enable_timing();
+    cfg_t value;
+    int a;
+    logic [NUM_PRIOS-1:0] seen[4];
+    start_test("pause_enable_timing");
+    value = cfg_reset_value();
+    value.shared_size = 64;
+    value.guar_size[6] = 0;
+    value.xoff = 3;
+    value.xon = 2;
+    value.port[4].pause_en = 1'b1;
+    restart(value);
+    frame(a, 4, 6, 10'h001, 4);
+    expect_pause(4, 8'h40);
+
+    for (int turn = 0; turn < 2; turn++) begin
+      value.port[4].pause_en = (turn != 0);
+      for (int k = 0; k < 4; k++) begin
+        begin_cycle();
+        if (k == 0) set_cfg(value);
+        seen[k] = pause_req[4];
+        end_cycle();
+      end
+      for (int k = 0; k < 4; k++) begin
+        logic [NUM_PRIOS-1:0] expected;
+        expected = ((k < 2) == (turn == 0)) ? 8'h40 : 8'h00;
+        check(seen[k] == expected, $sformatf(
+              "PAUSE_EN %0d written in cycle w: o_pause_req[4] = %b in w + %0d, expected %b",
+              turn, seen[k], k, expected));
+      end
+    end
+
+    credit_now(a);
+    expect_pause(4, 8'h00);
+    drain();
+    check_clean("after PAUSE_EN writes");
+    end_test();
+  endtask
+
   // XOFF by headroom, held while any headroom cell is left
   task automatic test_xoff_headroom();
     cfg_t value;
@@ -2072,6 +2117,7 @@ module tb_adm;
     test_xoff_count();
     test_xoff_headroom();
     test_pfc_map();
+    test_pause_enable_timing();
     test_config_writes();
     test_config_timing();
     test_random("random_default", 20000, 5, 6, 8, 1'b0, 1'b0);
