@@ -354,6 +354,28 @@ through the descriptor merge (``u_merge``) straight to the lookup output
 ``o_lkp_sa``. Between two port budgets of 3.75 ns this leaves 5 ns, so the
 path must be registered in the unit or its budget checked at the top level.
 
+Registered lookup request
+-------------------------
+
+The frame pipeline now drives the lookup request from its take register and
+the descriptor ready from a flop, and ``kf_admit`` registers the settings it
+reads. ``kf_eof_pipe`` was laid out again on its own with the flow's ``cts``
+target (two threads). After clock tree synthesis (``4_cts_final.rpt``) it
+meets setup at the slow corner by 0.02 ns, with no negative hold slack. The
+worst path runs from ``i_desc_valid`` through the merge into the take
+register. Hold repair put five delay cells on it (3.1 ns), because the
+inputs arrive 0.3 ns after the edge while the capturing flops see up to
+0.9 ns of clock tree, so this margin may not survive routing. Registering
+the descriptors on entry would take those cells off the merge.
+
+The unit keeps a few short paths from an input straight to an output. The
+lookup valid is gated by ``i_lkp_ready``, because the table accepts a lookup
+only in a cycle it is ready. The end decision request carries the table
+result of its own cycle, and the queue, metadata, finish, commit and
+own-frame outputs use the admission answer of their cycle, because the table
+expects the commit in the cycle after its result. Each of them has at least
+the worst slack above.
+
 Not run
 -------
 

@@ -110,7 +110,7 @@ column is the requirement.
 | RTL line and branch coverage, top-level tests | 90% | 98.3% of lines, 98.3% of branches, 34 of 34 cover points of the test plan reached | `make coverage` |
 | Proofs at reduced sizes | pass | 12 of 12 tasks: scheduler wait bound and free list unbounded, buffer cells and counts bounded at depth 13 to 19, duplicate discard exactly-once bounded at depth 20 | `make formal` |
 | Murphi models of the duplicate discard | no error | 642,072 and 10,541,431 states, no error | `make model` |
-| Layout of every unit at full size on IHP SG13G2, routed, both corners | every net routed, no router DRC violation, no negative setup or hold slack | not finished for any unit; two runs stopped in global or detailed route, after clock tree synthesis the buffer manager at -7.86 ns and the frame pipeline at -0.40 ns, the other units that got there at +0.01 to +2.92 ns (`doc/layout.rst`) | `make pnr` |
+| Layout of every unit at full size on IHP SG13G2, routed, both corners | every net routed, no router DRC violation, no negative setup or hold slack | not finished for any unit; two runs stopped in global or detailed route, after clock tree synthesis the buffer manager at -7.86 ns and the frame pipeline at -0.40 ns (+0.02 ns once its lookup request was registered), the other units that got there at +0.01 to +2.92 ns (`doc/layout.rst`) | `make pnr` |
 | All 30 mutants | killed, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent with eqy (m03), 2 waived (m04, m25) | `make mutants` |
 | Synthesized netlist from X in Icarus, idle inputs | every control output known after reset | known from the first cycle after reset through the table clear and 500 cycles past it | `make gate` |
 | Top-level tests on the synthesized netlist | one test passes | 3 of 3 passed (`test_unicast_full_rate`, `test_forward_mask`, `test_copies_same_cycle[prp]`), also on the floorplan netlist | `make gate` |
@@ -124,9 +124,11 @@ column is the requirement.
   goes through the read pick and the write pick into `u_arb.bank_addr_r` and
   straight out to `o_wr_ready`, and the free engine's busy flag reaches
   `o_link_rd_ready` through two round robins. `kf_stats` fails by 1.2 ns on
-  its combinational counter read, `kf_admit` by 0.12 ns after global
-  route, and `kf_eof_pipe` by 0.40 ns from `i_cfg` through the merge to
-  `o_lkp_sa` (`doc/layout.rst`). These need RTL changes.
+  its combinational counter read. These need RTL changes. `kf_admit`
+  failed by 0.12 ns after global route before its settings were registered
+  on entry, and `kf_eof_pipe` now meets setup after clock tree synthesis
+  by 0.02 ns, with its lookup request and descriptor ready registered
+  (`doc/layout.rst`).
 - The unit inputs have a minimum input delay of 0.3 ns against an ideal
   clock, while the unit's flops see up to 2.3 ns of clock tree delay, so the
   larger units need up to 2.4 ns of hold delay cells at their inputs, which
