@@ -106,7 +106,9 @@ testbench holds the RTL to.
    * - Dequeue (``i_deq_valid``) or free (``i_credit_valid``), cycle t
      - Counted by every decision of cycle t + 1 and later
    * - Change of ``i_cfg`` in cycle t
-     - Used by every decision of cycle t + 2 and later
+     - Used by every decision of cycle t + 2 and later. ``i_cfg`` comes
+       straight from the register flops, so t is the cycle after the
+       write's ``pready``
    * - Change of ``xoff``, ``xon``, ``lossless``, ``pause_en`` or ``pfc_map``
        in ``i_cfg``, cycle t
      - ``o_pause_req`` follows in cycle t + 2, from a registered copy

@@ -245,8 +245,8 @@ depends on what the other ports have received so far. Credits from dequeues and
 frees reach the counters a few cycles after the event. A decision sees each
 charge and each credit whole, so it sees a count from just before it or just
 after it, never a partial or any other value. A write to a pool size,
-``HEAD_PAIR`` or ``ALPHA`` is used by every decision from the second cycle
-after the register changes, and never changes a usage count. A size below its
+``HEAD_PAIR`` or ``ALPHA`` whose ``pready`` is high in cycle w is used by every
+decision from cycle w + 3, and never changes a usage count. A size below its
 usage only stops new charges.
 
 Priority flow control
@@ -261,10 +261,10 @@ when it holds any headroom cell. It leaves XOFF only when its count is below
 
 where ``PFC_MAP`` maps each class to the wire priorities that carry it on that
 port. Admission registers its settings before it uses them, so a write of
-``XOFF``, ``XON``, ``LOSSLESS``, ``PAUSE_EN`` or ``PFC_MAP`` reaches
-``o_pause_req`` in the second cycle after the register changes. For example,
-the request of a port is zero from the second cycle after its ``PAUSE_EN`` is
-cleared, while its pairs keep counting the pausing frames still in the
+``XOFF``, ``XON``, ``LOSSLESS``, ``PAUSE_EN`` or ``PFC_MAP`` whose ``pready``
+is high in cycle w reaches ``o_pause_req`` in cycle w + 3. For example, the
+request of a port is zero from cycle w + 3 of the write that clears its
+``PAUSE_EN``, while its pairs keep counting the pausing frames still in the
 buffer. The reset map is the identity (class c to priority c). Program it as the
 inverse of ``PRIO_CLASS`` for the traffic the link partner sends, so that a
 relay whose GOOSE frames are tagged PCP 4 is paused on priority 4 although the
