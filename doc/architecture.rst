@@ -55,9 +55,10 @@ into a flop.
 Path of a frame
 ---------------
 
-1. The ingress port parses the header as it arrives. After 24 bytes the class
-   is known and it asks admission whether the frame may start (answer one
-   cycle later). A refused frame is accepted and thrown away at full rate.
+1. The ingress port registers every beat on entry and parses the header one
+   cycle later, as it arrives. After 24 bytes the class is known and it asks
+   admission whether the frame may start (answer one cycle later). A refused
+   frame is accepted and thrown away at full rate.
 2. The port requests one cell at the start and one more whenever the frame
    crosses a 128-byte boundary. Admission arbitrates the ten ports round robin,
    one grant per cycle, charges a pool and hands the grant to the buffer

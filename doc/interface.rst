@@ -110,6 +110,17 @@ rate and thrown away, so a drop never stalls the link. ``tready`` can fall
 briefly when the buffer is slow to take words. At 1 Gb/s pacing it does not
 fall.
 
+Every receive input (``tvalid``, ``tdata``, ``tkeep``, ``tlast``, ``tuser``
+and ``tdest``) is registered at the port. The parser sees a beat one cycle
+after it is accepted, which adds one cycle to the latency of every frame. The
+port's view of the configuration is registered as well, so a register write
+applies to the same beats as it would if the beat went straight to the parser.
+When the parser cannot take a beat, that beat waits in a hold register, and
+``tready`` is low exactly while the hold register is full. Up to two accepted
+beats wait, and neither is lost or overwritten. For example, with a beat in
+every cycle, a parser stall in cycle t makes ``tready`` low in cycles t + 1
+and t + 2.
+
 Parsing
 ~~~~~~~
 

@@ -21,9 +21,9 @@ module kf_ing_parse
     /* verilator lint_on UNUSEDSIGNAL */
     input logic i_init_done,
 
-    // AXI4-Stream slave
+    // Received beats, registered at the port entry
     input  logic                        i_tvalid,
-    output logic                        o_tready,
+    output logic                        o_ready,
     input  logic       [ BEAT_BITS-1:0] i_tdata,
     input  logic       [BEAT_BYTES-1:0] i_tkeep,
     input  logic                        i_tlast,
@@ -228,10 +228,8 @@ module kf_ing_parse
   logic                                                prp_match;
 
   // Beat acceptance
-  // Reset gates tready directly, because the flops behind it only clear at
-  // the first clock edge of a reset.
-  assign o_tready = i_rst_n && i_init_done && i_room && room_r;
-  assign accept = i_tvalid && o_tready;
+  assign o_ready = i_init_done && i_room && room_r;
+  assign accept = i_tvalid && o_ready;
   assign start = accept && i_tuser[START_BIT];
   assign open = start && i_cfg.port[PORT].rx_en;
   assign cut = start && in_frame_r && recorded_r;

@@ -1,11 +1,13 @@
 // Ingress port
 //
-// The front end parses and classifies each frame and asks admission whether it
-// may start. The packer stores its words in the cells it is granted. Once the
-// front end has seen the frame end and the packer has its last word written,
-// the oldest frame's descriptor is built and presented to the frame pipeline.
-// Frames keep their slots until then, so the next frames can arrive while a
-// descriptor waits.
+// The receive inputs and the configuration are registered at the entry, and a
+// beat the front end cannot take waits in a hold register. The front end
+// parses and classifies each frame and asks admission whether it may start.
+// The packer stores its words in the cells it is granted. Once the front end
+// has seen the frame end and the packer has its last word written, the oldest
+// frame's descriptor is built and presented to the frame pipeline. Frames keep
+// their slots until then, so the next frames can arrive while a descriptor
+// waits.
 // NUM_PORTS shadows the package default so reduced builds can set it
 /* verilator lint_off VARHIDDEN */
 module kf_ing_port
@@ -56,6 +58,30 @@ module kf_ing_port
   localparam int SLOT_W = $clog2(SLOTS);
   localparam int WORD_FIFO_DEPTH = 4;
 
+  typedef struct packed {
+    logic [BEAT_BITS-1:0]  data;
+    logic [BEAT_BYTES-1:0] keep;
+    logic                  last;
+    logic [1:0]            user;
+    port_mask_t            dest;
+  } rx_beat_t;
+
+  // Receive stage
+  logic                        rx_valid_r;
+  rx_beat_t                    rx_beat_r;
+  logic                        hold_valid_r;
+  logic                        hold_valid_nxt;
+  rx_beat_t                    hold_beat_r;
+  rx_beat_t                    hold_beat_nxt;
+  logic                        rx_valid_nxt;
+  logic                        staged_take;
+  logic                        rx_ready_r;
+  logic                        init_done_r;
+  cfg_t                        cfg_r;
+  logic                        beat_ready;
+  logic                        staged_valid;
+  rx_beat_t                    staged_beat;
+
   // Front end to packer
   logic                        beat_valid;
   logic        [   SLOT_W-1:0] beat_slot;
@@ -88,21 +114,65 @@ module kf_ing_port
   desc_t                       desc_r;
   desc_t                       desc_nxt;
 
+  // Receive registers
+  // Reset gates tready directly, because the flops behind it only clear at
+  // the first clock edge of a reset. The front end takes the hold register
+  // first. tready is low exactly while the hold register is full, so a beat
+  // lands in the beat register only when that register is free by then.
+  assign o_tready = i_rst_n && i_init_done && rx_ready_r;
+
+  always_comb begin
+    staged_valid   = hold_valid_r || rx_valid_r;
+    staged_beat    = hold_valid_r ? hold_beat_r : rx_beat_r;
+    staged_take    = staged_valid && beat_ready;
+    hold_valid_nxt = (hold_valid_r && rx_valid_r) || (staged_valid && !beat_ready);
+    hold_beat_nxt  = (hold_valid_r && !staged_take) ? hold_beat_r : rx_beat_r;
+    rx_valid_nxt   = rx_ready_r ? (i_tvalid && o_tready) : (rx_valid_r && !staged_take);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rx_valid_r   <= 1'b0;
+      hold_valid_r <= 1'b0;
+      rx_ready_r   <= 1'b1;
+      init_done_r  <= 1'b0;
+    end else begin
+      rx_valid_r   <= rx_valid_nxt;
+      hold_valid_r <= hold_valid_nxt;
+      rx_ready_r   <= !hold_valid_nxt;
+      init_done_r  <= i_init_done;
+    end
+  end
+
+  // Configuration changes only by register writes, so one more cycle on it
+  // keeps the beat and the settings it is parsed with in step.
+  always_ff @(posedge i_clk) begin
+    if (rx_ready_r) begin
+      rx_beat_r.data <= i_tdata;
+      rx_beat_r.keep <= i_tkeep;
+      rx_beat_r.last <= i_tlast;
+      rx_beat_r.user <= i_tuser;
+      rx_beat_r.dest <= port_mask_t'(i_tdest);
+    end
+    hold_beat_r <= hold_beat_nxt;
+    cfg_r       <= i_cfg;
+  end
+
   kf_ing_parse #(
       .PORT (PORT),
       .SLOTS(SLOTS)
   ) u_parse (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_cfg          (i_cfg),
-      .i_init_done    (i_init_done),
-      .i_tvalid       (i_tvalid),
-      .o_tready       (o_tready),
-      .i_tdata        (i_tdata),
-      .i_tkeep        (i_tkeep),
-      .i_tlast        (i_tlast),
-      .i_tuser        (i_tuser),
-      .i_tdest        (port_mask_t'(i_tdest)),
+      .i_cfg          (cfg_r),
+      .i_init_done    (init_done_r),
+      .i_tvalid       (staged_valid),
+      .o_ready        (beat_ready),
+      .i_tdata        (staged_beat.data),
+      .i_tkeep        (staged_beat.keep),
+      .i_tlast        (staged_beat.last),
+      .i_tuser        (staged_beat.user),
+      .i_tdest        (staged_beat.dest),
       .o_sof_valid    (o_sof_valid),
       .o_sof_req      (o_sof_req),
       .i_sof_rsp_valid(i_sof_rsp_valid),
@@ -191,6 +261,20 @@ module kf_ing_port
   assign o_desc       = desc_r;
 
 `ifndef SYNTHESIS
+  // A beat is never overwritten while it waits
+  a_rx_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rx_ready_r == !hold_valid_r);
+  a_rx_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (hold_valid_r && rx_valid_r && !beat_ready) |=> (rx_valid_r && $stable(
+      rx_beat_r
+  )));
+  a_rx_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (staged_valid && !beat_ready) |=> (hold_valid_r && $stable(
+      staged_beat
+  )));
+
   int     split_sum;
   cells_t cells_need;
   logic   desc_wait;

@@ -66,6 +66,11 @@ module kf_que_port
 
   logic                     deq;
   logic                     deq_last;
+  logic   [NUM_CLASSES-1:0] deq_hit;
+  logic   [NUM_CLASSES-1:0] enq_hit;
+  logic   [NUM_CLASSES-1:0] count_one;
+  count_t [NUM_CLASSES-1:0] count_up;
+  count_t [NUM_CLASSES-1:0] count_down;
   logic                     enq_same;
   logic                     enq_joins_empty;
   cell_t                    ram_rd_data;
@@ -90,10 +95,19 @@ module kf_que_port
   // When the last frame of a queue leaves in the cycle a new one arrives,
   // the new frame becomes the head directly. Neither the RAM read nor the
   // link write is issued then, because both would address the leaving head.
+  // The dequeue class arrives late from the scheduler, so it only selects
+  // among per-class results that are computed from flops in parallel.
   always_comb begin
-    deq             = i_deq_valid && o_deq_ready;
-    deq_last        = deq && (count_r[i_deq_class] == count_t'(1));
-    enq_same        = i_enq_valid && deq && (i_enq_class == i_deq_class);
+    deq = i_deq_valid && o_deq_ready;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      deq_hit[c]    = deq && (i_deq_class == class_t'(c));
+      enq_hit[c]    = i_enq_valid && (i_enq_class == class_t'(c));
+      count_one[c]  = (count_r[c] == count_t'(1));
+      count_up[c]   = count_r[c] + 1'b1;
+      count_down[c] = count_r[c] - 1'b1;
+    end
+    deq_last        = |(deq_hit & count_one);
+    enq_same        = |(deq_hit & enq_hit);
     enq_joins_empty = i_enq_valid && ((count_r[i_enq_class] == '0) || (enq_same && deq_last));
   end
 
@@ -107,13 +121,16 @@ module kf_que_port
       head_nxt[refill_class_r] = refill_next_r;
     end
 
-    if (deq) begin
-      count_nxt[i_deq_class] = count_r[i_deq_class] - 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (enq_hit[c] && !deq_hit[c]) begin
+        count_nxt[c] = count_up[c];
+      end else if (deq_hit[c] && !enq_hit[c]) begin
+        count_nxt[c] = count_down[c];
+      end
     end
 
     if (i_enq_valid) begin
-      count_nxt[i_enq_class] = count_nxt[i_enq_class] + 1'b1;
-      tail_nxt[i_enq_class]  = i_enq_cell;
+      tail_nxt[i_enq_class] = i_enq_cell;
       if (enq_joins_empty) begin
         head_nxt[i_enq_class] = i_enq_cell;
       end
