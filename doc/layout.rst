@@ -309,11 +309,41 @@ configuration input ``i_cfg`` through the PFC logic (``u_pfc``) into
 ``u_pfc.o_pause_req``. Hold repair had put delay cells on the same path, so
 the minimum input delay costs setup here as well.
 
-``kf_stats`` fails setup from ``i_addr`` to ``o_rdata`` (1.2 ns after
-clock tree synthesis), a combinational read of the counters between two
-port budgets. At the top level ``i_addr`` is the APB address itself and
-``o_rdata`` is captured by ``kf_regs``, so that path is only as long as the
-two budgets suggest if ``kf_regs`` also spends 3.75 ns on it.
+``kf_stats`` failed setup from ``i_addr`` to ``o_rdata`` by 1.2 ns after
+clock tree synthesis, because its counter read was combinational between
+two port budgets. The read is now registered in ``kf_stats`` and the
+statistics window takes a second APB wait state. Both register units were
+then run alone, one after the other, with the flow's ``cts`` target and
+the unit's own ``KF_UNIT`` and ``WORK_HOME``. The table gives the flow's
+report after clock tree synthesis (``4_cts_final.rpt``), with placement
+parasitics.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst setup slack, slow corner (ns)
+     - Worst hold slack, fast corner (ns)
+     - Hold repair
+     - Worst setup path
+   * - ``kf_stats``
+     - +0.03 (-2.30 after detailed placement)
+     - +0.20
+     - 450 buffers for 4,726 endpoints
+     - ``i_addr[2]`` through the address decode and the read multiplexer
+       into ``rdata_r``
+   * - ``kf_regs``
+     - +0.01 (+0.24 after detailed placement)
+     - +0.20
+     - 2,982 buffers for 2,680 endpoints
+     - ``i_paddr[11]`` through the address decode and the read data
+       multiplexer into ``rdata_r`` (``o_prdata``)
+
+In both units the worst path runs from an address input, so its capture
+flop gains the clock tree's insertion delay (about 1.1 ns in ``kf_stats``)
+against the ideal input edge. In ``kf_regs`` the hold repair has put 1.3 ns
+of delay cells on that path next to ``rdata_r``. Neither unit has been
+routed, so these slacks are not sign-off figures.
 
 Second run of the small units
 -----------------------------

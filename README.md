@@ -123,10 +123,11 @@ column is the requirement.
   setup by up to 10.3 ns at the slow corner: the bank bit of a write request
   goes through the read pick and the write pick into `u_arb.bank_addr_r` and
   straight out to `o_wr_ready`, and the free engine's busy flag reaches
-  `o_link_rd_ready` through two round robins. `kf_stats` fails by 1.2 ns on
-  its combinational counter read, `kf_admit` by 0.12 ns after global
-  route, and `kf_eof_pipe` by 0.40 ns from `i_cfg` through the merge to
-  `o_lkp_sa` (`doc/layout.rst`). These need RTL changes.
+  `o_link_rd_ready` through two round robins. `kf_admit` fails by 0.12 ns
+  after global route, and `kf_eof_pipe` by 0.40 ns from `i_cfg` through the
+  merge to `o_lkp_sa` (`doc/layout.rst`). These need RTL changes.
+  `kf_stats` and `kf_regs` meet setup after clock tree synthesis with only
+  +0.03 ns and +0.01 ns, on their address-to-read-data paths.
 - The unit inputs have a minimum input delay of 0.3 ns against an ideal
   clock, while the unit's flops see up to 2.3 ns of clock tree delay, so the
   larger units need up to 2.4 ns of hold delay cells at their inputs, which
