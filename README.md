@@ -105,13 +105,13 @@ column is the requirement.
 | Lossless multicast to three ports under the same load, one destination paused for 60,000 cycles | no lossless drop | 774 copies, 0 lost, the 14 frames held for the paused port sent after the release, no copy started there that was not picked before the pause | `make test` (`test_multicast_one_partner_pauses`) |
 | Headroom per pair, sixteen pairs at once, with partners that stop 2,736 cycles after the request rises and send the densest pattern of the 4,338 byte times counted from the cell that enters XOFF (28 frames of 129 bytes, then a maximum-size frame) | no lossless drop at `HEAD_PAIR` 68 and `HEAD_SIZE` 1,088, request within 40 cycles of that cell | 68 cells per pair arrive after XOFF: no drop at 68 (1,088 cells held), 16 frames dropped at 67. Maximum-size frames only: 36 cells, no drop. The request rises 20 to 29 cycles after the first beat of the cell that enters XOFF | `make test` (`test_headroom_limit`) |
 | Duplicate discard with the table 75% occupied | no duplicate, no false discard | 3,072 live entries, 3,000 second copies: 0 duplicates, 0 false discards, 0 stash overflows | `make test` (`tb_ddt`, `test_occupancy`) |
-| Lossless frame to an idle port, last byte in to first byte out | 40 cycles | 22 to 26 cycles; 22 to 23 in the plan's worst case (redundant GOOSE to nine ports meeting nine best-effort frame ends) | `make test` (`test_idle_port_latency`, `test_worst_case_latency`) |
-| Lossless frame to a busy port | one maximum-size frame | 388 cycles, limit 426 | `make test` (`test_busy_port_latency`) |
+| Lossless frame to an idle port, last byte in to first byte out | 40 cycles | 23 to 27 cycles; 24 in the plan's worst case (redundant GOOSE to nine ports meeting nine best-effort frame ends) | `make test` (`test_idle_port_latency`, `test_worst_case_latency`) |
+| Lossless frame to a busy port | one maximum-size frame | 389 cycles, limit 426 | `make test` (`test_busy_port_latency`) |
 | RTL line and branch coverage, top-level tests | 90% | 98.3% of lines, 98.3% of branches, 34 of 34 cover points of the test plan reached | `make coverage` |
 | Proofs at reduced sizes | pass | 12 of 12 tasks: scheduler wait bound and free list unbounded, buffer cells and counts bounded at depth 13 to 19, duplicate discard exactly-once bounded at depth 20 | `make formal` |
 | Murphi models of the duplicate discard | no error | 642,072 and 10,541,431 states, no error | `make model` |
 | Layout of every unit at full size on IHP SG13G2, routed, both corners | every net routed, no router DRC violation, no negative setup or hold slack | not finished for any unit; two runs stopped in global or detailed route, after clock tree synthesis the buffer manager at -7.86 ns and the frame pipeline at -0.40 ns (+0.02 ns once its lookup request was registered), the other units that got there at +0.01 to +2.92 ns (`doc/layout.rst`) | `make pnr` |
-| All 30 mutants | killed, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent with eqy (m03), 2 waived (m04, m25) | `make mutants` |
+| All 30 mutants | killed, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent with eqy (m03), 2 waived (m04, m25). The line of m04 is gone since the lookup request was registered, so its row waits for a replacement | `make mutants` |
 | Synthesized netlist from X in Icarus, idle inputs | every control output known after reset | known from the first cycle after reset through the table clear and 500 cycles past it | `make gate` |
 | Top-level tests on the synthesized netlist | one test passes | 3 of 3 passed (`test_unicast_full_rate`, `test_forward_mask`, `test_copies_same_cycle[prp]`), also on the floorplan netlist | `make gate` |
 | Full-size synthesis on IHP SG13G2, timed after the floorplan step | 80 MHz | 511,252 instances (422,016 after synthesis, the rest tie cells), 70 SRAM macros, 23.60 mm² (macros 15.02 mm²); worst setup slack +2.204 ns slow, +5.868 ns fast; hold -0.993 ns at SRAM inputs before the clock tree; run before three small RTL changes listed in `doc/synthesis.rst` | `make synth` |
