@@ -477,3 +477,193 @@ def test_busy_port_latency(bench):
     figure("target4_busy_wait_max", max(waits, default=-1), "cycles")
     figure("target4_busy_wait_limit", limit, "cycles")
     bench.finish()
+
+
+# Target 4 against the picks of busy ports, egress MACs at 1 Gb/s
+
+def line_cycles(size):
+    """Cycles that a stream frame of size bytes takes on a 1 Gb/s line, with preamble,
+    FCS and gap."""
+    return -(-(size + WIRE_OVERHEAD) * 16 // 25)
+
+
+BUSY_LINE_LIMIT = LATENCY_LIMIT + line_cycles(MAX_EGRESS_BYTES)
+COLLISION_SIZE = 65
+COLLISION_PERIOD = line_cycles(COLLISION_SIZE)
+COLLISION_BUSY = range(2, rm.NUM_PORTS)
+COLLISION_BACKLOG = 6
+# The ten frames are queued COLLISION_START plus the offset cycles after the busy ports
+# start. The offsets span one whole pick period, so some round meets the picks whatever the
+# internal timing.
+COLLISION_START = 94
+COLLISION_OFFSETS = range(-(COLLISION_PERIOD // 2), COLLISION_PERIOD - COLLISION_PERIOD // 2)
+
+
+def collision_destinations(source):
+    """Egress port of each of the ten lossless frames: the one from source goes to port 1,
+    the others to ports 0 and 2 to 9, none back to its own port."""
+    others = [port for port in range(rm.NUM_PORTS) if port != source]
+    targets = [port for port in range(rm.NUM_PORTS) if port != 1]
+    for shift in range(len(targets)):
+        turned = targets[shift:] + targets[:shift]
+        if all(port != target for port, target in zip(others, turned)):
+            return {source: 1, **dict(zip(others, turned))}
+    raise AssertionError(f"no destinations for source {source}")
+
+
+# The order in which the pipeline takes frames ending in one cycle is free, so every source
+# takes its turn as the sender of the frame to port 1.
+@pytest.mark.parametrize("source", [port for port in range(rm.NUM_PORTS) if port != 1])
+def test_idle_port_pick_collision(bench, source):
+    # Ten 65-byte GOOSE frames end in one cycle, the one from source to idle port 1. Ports 2
+    # to 9 drain a best-effort backlog of 65-byte frames at the line, started in one cycle,
+    # so they pick their next frames together. Each round moves the GOOSE frames by one
+    # cycle against those picks.
+    destinations = collision_destinations(source)
+    feeders = {port: (port + 1) % rm.NUM_PORTS for port in COLLISION_BUSY}
+    rounds = []
+    bench.pace_all("line")
+    bench.wait(400)
+    for number, offset in enumerate(COLLISION_OFFSETS):
+        for port in COLLISION_BUSY:
+            bench.stim.ready(port, "off")
+        backlog = {}
+        for index in range(COLLISION_BACKLOG):
+            for port, feeder in feeders.items():
+                data = frames.plain(COLLISION_SIZE, feeder, number * COLLISION_BACKLOG + index,
+                                    tag=0x600 + source)
+                bench.tx(feeder, data, 1 << port)
+                backlog[data] = (port, index)
+
+        # Backlog queued, every ingress line free again
+        bench.sync()
+        bench.wait(200)
+        for port in COLLISION_BUSY:
+            bench.stim.ready(port, "line")
+        bench.wait(COLLISION_START + offset)
+        lossless = {}
+        for sender, port in destinations.items():
+            index = len(bench.stim.frames[sender])
+            data = goose_like(COLLISION_SIZE, sender, number, 0x680 + source)
+            bench.tx(sender, data, 1 << port)
+            lossless[data] = (sender, index, port)
+        rounds.append((offset, backlog, lossless))
+        bench.sync()
+        bench.drain(100)
+    bench.settle()
+    bench.run()
+
+    log = bench.log
+    out = defaultdict(list)
+    for rx in log.rx:
+        if not rx.abort:
+            out[rx.port].append(rx)
+    departure = {rx.data: rx for port in out for rx in out[port]}
+    worst = {"idle": (-1, None), "port0": (-1, None), "busy": (-1, None)}
+    for offset, backlog, lossless in rounds:
+        arrivals = {data: log.completed(sender, index)
+                    for data, (sender, index, _) in lossless.items()}
+        ends = {record.last for record in arrivals.values() if record is not None}
+        if None in arrivals.values() or len(ends) != 1:
+            bench.problems.append(f"offset {offset}: GOOSE last beats not in one cycle: {ends}")
+            continue
+        end = ends.pop()
+
+        # Busy ports in step and still busy when the GOOSE frames are in
+        starts = defaultdict(set)
+        for data, (port, index) in backlog.items():
+            if data in departure and departure[data].first <= end:
+                starts[index].add(departure[data].first)
+        if any(len(cycles) != 1 for cycles in starts.values()) or len(starts) < 2:
+            bench.problems.append(f"offset {offset}: busy ports out of step: {dict(starts)}")
+        later = {backlog[data][0] for data in backlog
+                 if data in departure and departure[data].first > end}
+        if later != set(COLLISION_BUSY):
+            bench.problems.append(f"offset {offset}: ports {sorted(set(COLLISION_BUSY) - later)} "
+                                  f"had no backlog left when the GOOSE frames were in")
+
+        for data, (sender, _, port) in lossless.items():
+            if data not in departure:
+                bench.problems.append(f"offset {offset}: GOOSE {sender}->{port} not delivered")
+                continue
+            latency = departure[data].first - end
+            kind = "idle" if port == 1 else "port0" if port == 0 else "busy"
+            limit = LATENCY_LIMIT if port in (0, 1) else BUSY_LINE_LIMIT
+            if latency > worst[kind][0]:
+                worst[kind] = (latency, offset)
+            if latency > limit:
+                bench.problems.append(f"offset {offset}: GOOSE {sender}->{port} left {latency} "
+                                      f"cycles after its last byte in, limit {limit}")
+    goose = {data for _, _, lossless in rounds for data in lossless}
+    if any(rx.data not in goose for rx in out[1]):
+        bench.problems.append("port 1 sent frames other than the GOOSE frames")
+
+    for kind, (latency, offset) in worst.items():
+        figure(f"target4_pick_collision_src{source}_{kind}_max", latency, "cycles")
+        figure(f"target4_pick_collision_src{source}_{kind}_max_offset", offset, "cycles")
+    bench.finish()
+
+
+# Each chunk sweeps the GOOSE arrival over part of the window, in steps of three cycles
+PICK_AHEAD_DELAYS = range(700, 1000, 3)
+PICK_AHEAD_CHUNKS = 2
+
+
+@pytest.mark.parametrize("chunk", range(PICK_AHEAD_CHUNKS))
+def test_busy_port_pick_ahead(bench, chunk):
+    # Port 1 sends best-effort frame A at the line with frame B of the same size queued
+    # behind it. A GOOSE frame for port 1 arrives at a point swept over the end of A, so in
+    # some rounds it is queued just after port 1 has picked B with the tail of A still in
+    # its FIFO.
+    port = 1
+    size = 1524
+    bench.pace(0, "full")
+    bench.pace(2, "full")
+    bench.stim.ready(port, "line")
+    bench.wait(400)
+    rounds = []
+    for number, delay in enumerate(PICK_AHEAD_DELAYS[chunk::PICK_AHEAD_CHUNKS]):
+        first = frames.plain(size, 0, 2 * number, tag=0x700 + chunk)
+        second = frames.plain(size, 0, 2 * number + 1, tag=0x700 + chunk)
+        bench.tx(0, first, 1 << port)
+        bench.tx(0, second, 1 << port)
+        bench.stim.rxbeat(port, 1)
+        bench.wait(delay)
+        index = len(bench.stim.frames[2])
+        goose = goose_like(64, 2, number, 0x780 + chunk)
+        bench.tx(2, goose, 1 << port)
+        rounds.append((delay, first, second, index, goose))
+        bench.sync()
+        bench.drain(100)
+    bench.settle()
+    bench.run()
+
+    log = bench.log
+    departure = {rx.data: rx for rx in sent_frames(log, port)}
+    worst = (-1, None, None)
+    for number, (delay, first, second, index, goose) in enumerate(rounds):
+        arrival = log.completed(2, index)
+        queued = log.completed(0, 2 * number + 1)
+        if arrival is None or any(data not in departure for data in (first, second, goose)):
+            bench.problems.append(f"delay {delay}: a frame was not delivered")
+            continue
+        if not departure[first].first <= arrival.last <= departure[second].last:
+            bench.problems.append(f"delay {delay}: port {port} was idle when the GOOSE was in")
+        if queued.last >= arrival.last:
+            bench.problems.append(f"delay {delay}: B was not queued when the GOOSE was in")
+        latency = departure[goose].first - arrival.last
+        behind = "A and B" if departure[goose].first > departure[second].first else \
+            "A" if departure[goose].first > departure[first].first else "nothing"
+        if latency > worst[0]:
+            worst = (latency, delay, behind)
+        if latency > BUSY_LINE_LIMIT:
+            bench.problems.append(f"delay {delay}: GOOSE in at {arrival.last}, A out "
+                                  f"{departure[first].first} to {departure[first].last}, B out "
+                                  f"{departure[second].first} to {departure[second].last}, "
+                                  f"GOOSE out at {departure[goose].first}: {latency} cycles, "
+                                  f"limit {BUSY_LINE_LIMIT}")
+    figure(f"target4_pick_ahead{chunk}_wait_max", worst[0], "cycles")
+    figure(f"target4_pick_ahead{chunk}_wait_max_delay", worst[1], "cycles")
+    figure(f"target4_pick_ahead{chunk}_wait_max_behind", worst[2], "ahead")
+    figure("target4_pick_ahead_limit", BUSY_LINE_LIMIT, "cycles")
+    bench.finish()
