@@ -62,8 +62,9 @@ Path of a frame
 2. The port requests one cell at the start and one more whenever the frame
    crosses a 128-byte boundary. Admission arbitrates the ten ports round robin,
    one grant per cycle, charges a pool and hands the grant to the buffer
-   manager, which pops a cell from the wanted bank and links it behind the
-   previous cell of the frame. Consecutive cells of a port alternate banks.
+   manager, which pops a cell from the wanted bank, or from the other bank
+   when the wanted one is empty, and links it behind the previous cell of the
+   frame. Consecutive cells of a port alternate banks.
 3. Eight beats make a 256-bit word, written through the bank arbiter into
    (cell, word).
 4. Once the last word has been accepted, the port sends its end-of-frame

@@ -282,3 +282,28 @@ def bench(request):
 
 def pytest_configure(config):
     config.addinivalue_line("markers", "long: runs for minutes; deselect with -m 'not long'")
+
+
+# Tests that fail against a target the design misses today. Each line of
+# known_failures.txt names a test (a node id, or its prefix before '[') and the
+# README's known issue. Such a test still runs and must still fail: a pass
+# fails the suite, so the list and the README are brought up to date.
+KNOWN_FAILURES = Path(__file__).with_name("known_failures.txt")
+
+
+def known_failures():
+    entries = {}
+    for line in KNOWN_FAILURES.read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            test, reason = line.split("\t", 1)
+            entries[test] = reason
+    return entries
+
+
+def pytest_collection_modifyitems(config, items):
+    entries = known_failures()
+    for item in items:
+        test = item.nodeid.split("/")[-1]
+        reason = entries.get(test) or entries.get(test.split("[", 1)[0])
+        if reason:
+            item.add_marker(pytest.mark.xfail(reason=reason, strict=True))
