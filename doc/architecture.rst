@@ -116,6 +116,60 @@ For example, with the shared pool full, a start request in the cycle after a
 free credit of shared cells sees the freed room, while one in the same cycle
 may be refused.
 
+Buffer manager timing
+---------------------
+
+Every request port of ``kf_buf_mgr`` (word writes, word reads, metadata
+reads, link reads and releases) takes its valid and request into a flop, and
+the arbiters pick among these flops. Ready is the pick, delayed by one more
+flop. No ready or response of the unit depends on an input of the same cycle,
+and an input passes at most a few gates before its first flop, because the
+unit is placed on a die of 4.2 mm and its ports see long wires. A requester
+still holds valid and request until ready. The write data is the exception:
+only the word address and class wait in a flop, and the data is taken from
+the port in the cycle of the pick, which the port still holds.
+
+The table gives the timing at the ports of ``kf_buf_mgr``, which the unit
+testbench holds the RTL to.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Answer or effect
+   * - Word, metadata, link or release request raised in cycle t, with
+       nothing ahead of it
+     - Picked in t + 1, ``ready`` in t + 2
+   * - Next request of the same port after a ready in cycle r
+     - Raised in r + 1 at the earliest, so a port gets at most one transfer
+       every three cycles on each request port
+   * - Word, metadata or link read with ``ready`` in cycle r
+     - Response flag and data in r + 2
+   * - Word write with ``ready`` in cycle r
+     - Written at the end of r, seen by every read whose ready comes later
+   * - Metadata write, or allocation grant that writes a link, in cycle t
+     - Seen by every read of that cell with ``ready`` in t + 1 or later
+   * - Release with ``ready`` in cycle r that leaves the count at zero
+     - The frame is queued for the free engine in r + 2
+   * - Allocation grant (``i_alloc_valid``) in cycle t
+     - ``o_cell_rsp_valid`` in t + 1, as before
+   * - Finish (``i_fin_valid``)
+     - Taken in its own cycle while ``o_fin_ready``, which comes from flops
+
+The arbitration itself is unchanged. Each cycle the word arbiter grants one
+read and one write in opposite banks, lossless before best effort and round
+robin within each, and serves every flopped read of the picked word at once.
+A write that was left waiting gets the next cycle's bank choice, so reads and
+writes that want one bank take turns. The metadata and link tables pick round
+robin among their flops, and the reference counts take a release only in a
+cycle without a finish.
+
+A port gets one transfer every three cycles, 85 bits a cycle for words
+against the 32 bits a cycle of its AXI4-Stream interface. The free engine
+reads links through the same flops, so a chain returns one cell every three
+cycles, and frames of one cell one per cycle. Ten ports at 1 Gb/s need about
+0.12 cells a cycle.
+
 Changes from the first plan
 ---------------------------
 

@@ -496,6 +496,11 @@ A lossless frame leaves an idle egress port within 40 cycles of its last byte
 in. On a busy port it waits behind at most one maximum-size frame. Best-effort
 frames have no latency bound.
 
+The bound includes the cycles that the frame's word writes and its metadata,
+link and word reads spend in the request flops of the buffer manager, which
+add two cycles before each ready. The cycle timing at the buffer manager's ports is given in
+the microarchitecture note, section Buffer manager timing.
+
 Reset
 -----
 

@@ -3,9 +3,10 @@
 // Holds the cell banks with their word arbiter, the two bank free lists, the
 // link and metadata tables, the reference counts and the free engine. Cells
 // are handed out one cycle after the admission grant and linked behind the
-// previous cell of the frame. The release that brings a frame's count to zero
-// queues it for the free engine, which returns its chain and then credits the
-// pools.
+// previous cell of the frame. Word, metadata, link and release requests wait
+// in request flops, their arbiters pick among the flops, and every ready comes
+// from a flop. The release that brings a frame's count to zero queues it for
+// the free engine, which returns its chain and then credits the pools.
 module kf_buf_mgr
   import kf_tm_pkg::*;
 #(
@@ -76,8 +77,10 @@ module kf_buf_mgr
   localparam int FREE_DEPTH = 16;
   localparam int FREE_CNT_W = $clog2(FREE_DEPTH + 1);
   localparam int NUM_WALKS = 4;
-  // Request taken, RAM read, RAM output, capture
+  // Request picked, RAM read, RAM output, capture
   localparam int TABLE_LAT = 3;
+  // The free engine sees its ready one cycle after the pick
+  localparam int LINK_LAT = TABLE_LAT - 1;
   localparam int META_W = $bits(meta_t);
   localparam int LINK_REQS = NUM_PORTS + 1;
 
@@ -86,12 +89,34 @@ module kf_buf_mgr
     $error("NUM_CELLS must be a power of two from 4 to 2**CELL_W");
   end
 
+  typedef struct packed {
+    cell_t                 cell_id;
+    logic [WORD_IDX_W-1:0] word;
+    logic                  lossless;
+  } wr_addr_t;
+
+  // Request flops
+  wr_addr_t  [ NUM_PORTS-1:0] wr_addr_in;
+  wr_addr_t  [ NUM_PORTS-1:0] wr_addr;
+  logic      [ NUM_PORTS-1:0] wr_pend;
+  logic      [ NUM_PORTS-1:0] wr_taken;
+  wr_req_t   [ NUM_PORTS-1:0] wr_pend_req;
+  logic      [ NUM_PORTS-1:0] rd_pend;
+  logic      [ NUM_PORTS-1:0] rd_taken;
+  rd_req_t   [ NUM_PORTS-1:0] rd_pend_req;
+  logic      [ NUM_PORTS-1:0] meta_pend;
+  logic      [ NUM_PORTS-1:0] meta_taken;
+  cell_t     [ NUM_PORTS-1:0] meta_pend_cell;
+  logic      [ NUM_PORTS-1:0] rel_pend;
+  logic      [ NUM_PORTS-1:0] rel_taken;
+  cell_t     [ NUM_PORTS-1:0] rel_pend_cell;
+
   // Free lists
   logic      [ NUM_BANKS-1:0] avail;
   cell_t     [ NUM_BANKS-1:0] head;
   logic      [ NUM_BANKS-1:0] pop;
   logic      [ NUM_BANKS-1:0] push;
-  logic      [  BANK_IDX_W:0] bank_free     [NUM_BANKS];
+  logic      [  BANK_IDX_W:0] bank_free      [NUM_BANKS];
 
   // Allocation link write
   logic                       link_wr_valid;
@@ -102,6 +127,9 @@ module kf_buf_mgr
   logic      [ LINK_REQS-1:0] link_rd_valid;
   logic      [ LINK_REQS-1:0] link_rd_ready;
   cell_t     [ LINK_REQS-1:0] link_rd_cell;
+  logic      [ LINK_REQS-1:0] link_pend;
+  logic      [ LINK_REQS-1:0] link_taken;
+  cell_t     [ LINK_REQS-1:0] link_pend_cell;
   logic      [ LINK_REQS-1:0] link_rd_rsp;
   logic      [    META_W-1:0] meta_rd_data;
 
@@ -115,19 +143,61 @@ module kf_buf_mgr
   logic                       fe_push;
   cell_t                      fe_push_cell;
 
-  // Word reads and writes
+  // Word writes. Only the word address and class wait in flops. The data is
+  // taken from the port in the cycle of the pick, which the port still holds
+  // because its ready comes one cycle later.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_wr_addr
+    assign wr_addr_in[p].cell_id   = i_wr_req[p].cell_id;
+    assign wr_addr_in[p].word      = i_wr_req[p].word;
+    assign wr_addr_in[p].lossless  = i_wr_req[p].lossless;
+    assign wr_pend_req[p].cell_id  = wr_addr[p].cell_id;
+    assign wr_pend_req[p].word     = wr_addr[p].word;
+    assign wr_pend_req[p].lossless = wr_addr[p].lossless;
+    assign wr_pend_req[p].data     = i_wr_req[p].data;
+  end
+
+  kf_buf_req #(
+      .NUM_REQ(NUM_PORTS),
+      .WIDTH  ($bits(wr_addr_t))
+  ) u_wr_req (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_wr_valid),
+      .o_ready(o_wr_ready),
+      .i_req  (wr_addr_in),
+      .o_valid(wr_pend),
+      .o_req  (wr_addr),
+      .i_taken(wr_taken)
+  );
+
+  // Word reads
+  kf_buf_req #(
+      .NUM_REQ(NUM_PORTS),
+      .WIDTH  ($bits(rd_req_t))
+  ) u_rd_req (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_rd_valid),
+      .o_ready(o_rd_ready),
+      .i_req  (i_rd_req),
+      .o_valid(rd_pend),
+      .o_req  (rd_pend_req),
+      .i_taken(rd_taken)
+  );
+
+  // Cell banks
   kf_buf_arb #(
       .NUM_PORTS (NUM_PORTS),
       .BANK_CELLS(BANK_CELLS)
   ) u_arb (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_wr_valid(i_wr_valid),
-      .o_wr_ready(o_wr_ready),
-      .i_wr_req  (i_wr_req),
-      .i_rd_valid(i_rd_valid),
-      .o_rd_ready(o_rd_ready),
-      .i_rd_req  (i_rd_req),
+      .i_wr_valid(wr_pend),
+      .o_wr_ready(wr_taken),
+      .i_wr_req  (wr_pend_req),
+      .i_rd_valid(rd_pend),
+      .o_rd_ready(rd_taken),
+      .i_rd_req  (rd_pend_req),
       .o_rd_rsp  (o_rd_rsp),
       .o_rd_data (o_rd_data)
   );
@@ -175,6 +245,20 @@ module kf_buf_mgr
   assign link_rd_cell[NUM_PORTS] = fe_link_cell;
   assign link_rd_cell[NUM_PORTS-1:0] = i_link_rd_cell;
 
+  kf_buf_req #(
+      .NUM_REQ(LINK_REQS),
+      .WIDTH  (CELL_W)
+  ) u_link_req (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(link_rd_valid),
+      .o_ready(link_rd_ready),
+      .i_req  (link_rd_cell),
+      .o_valid(link_pend),
+      .o_req  (link_pend_cell),
+      .i_taken(link_taken)
+  );
+
   kf_buf_table #(
       .NUM_REQ   (LINK_REQS),
       .BANK_CELLS(BANK_CELLS),
@@ -185,9 +269,9 @@ module kf_buf_mgr
       .i_wr_valid(link_wr_valid),
       .i_wr_cell (link_wr_cell),
       .i_wr_data (link_wr_next),
-      .i_rd_valid(link_rd_valid),
-      .o_rd_ready(link_rd_ready),
-      .i_rd_cell (link_rd_cell),
+      .i_rd_valid(link_pend),
+      .o_rd_ready(link_taken),
+      .i_rd_cell (link_pend_cell),
       .o_rd_rsp  (link_rd_rsp),
       .o_rd_data (o_link_rd_data)
   );
@@ -196,6 +280,20 @@ module kf_buf_mgr
   assign o_link_rd_rsp   = link_rd_rsp[NUM_PORTS-1:0];
 
   // Frame metadata
+  kf_buf_req #(
+      .NUM_REQ(NUM_PORTS),
+      .WIDTH  (CELL_W)
+  ) u_meta_req (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_meta_rd_valid),
+      .o_ready(o_meta_rd_ready),
+      .i_req  (i_meta_rd_cell),
+      .o_valid(meta_pend),
+      .o_req  (meta_pend_cell),
+      .i_taken(meta_taken)
+  );
+
   kf_buf_table #(
       .NUM_REQ   (NUM_PORTS),
       .BANK_CELLS(BANK_CELLS),
@@ -206,9 +304,9 @@ module kf_buf_mgr
       .i_wr_valid(i_meta_wr_valid),
       .i_wr_cell (i_meta_wr_cell),
       .i_wr_data (i_meta_wr),
-      .i_rd_valid(i_meta_rd_valid),
-      .o_rd_ready(o_meta_rd_ready),
-      .i_rd_cell (i_meta_rd_cell),
+      .i_rd_valid(meta_pend),
+      .o_rd_ready(meta_taken),
+      .i_rd_cell (meta_pend_cell),
       .o_rd_rsp  (o_meta_rd_rsp),
       .o_rd_data (meta_rd_data)
   );
@@ -216,6 +314,20 @@ module kf_buf_mgr
   assign o_meta_rd_data = meta_t'(meta_rd_data);
 
   // Reference counts
+  kf_buf_req #(
+      .NUM_REQ(NUM_PORTS),
+      .WIDTH  (CELL_W)
+  ) u_rel_req (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_rel_valid),
+      .o_ready(o_rel_ready),
+      .i_req  (i_rel_cell),
+      .o_valid(rel_pend),
+      .o_req  (rel_pend_cell),
+      .i_taken(rel_taken)
+  );
+
   kf_buf_refcnt #(
       .NUM_PORTS (NUM_PORTS),
       .BANK_CELLS(BANK_CELLS),
@@ -227,9 +339,9 @@ module kf_buf_mgr
       .i_fin_valid (i_fin_valid),
       .i_fin_cell  (i_fin_cell),
       .i_fin_entry (i_fin_entry),
-      .i_rel_valid (i_rel_valid),
-      .o_rel_ready (o_rel_ready),
-      .i_rel_cell  (i_rel_cell),
+      .i_rel_valid (rel_pend),
+      .o_rel_ready (rel_taken),
+      .i_rel_cell  (rel_pend_cell),
       .i_free_count(free_count),
       .o_free_valid(free_valid),
       .o_free_cell (free_cell),
@@ -240,7 +352,7 @@ module kf_buf_mgr
   kf_buf_free_eng #(
       .FREE_DEPTH(FREE_DEPTH),
       .NUM_WALKS (NUM_WALKS),
-      .LINK_LAT  (TABLE_LAT)
+      .LINK_LAT  (LINK_LAT)
   ) u_free_eng (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),

@@ -14,7 +14,8 @@ module kf_buf_sva
     parameter int NUM_PORTS = kf_tm_pkg::NUM_PORTS,
     parameter int NUM_CELLS = kf_tm_pkg::NUM_CELLS,
     /* verilator lint_on VARHIDDEN */
-    // Release accepted to free pulse, through the count pipeline
+    // Release taken from its request flop to free pulse, through the count
+    // pipeline
     parameter int COUNT_LAT = 3
 ) (
     input logic                        i_clk,
@@ -263,9 +264,9 @@ bind kf_buf_mgr kf_buf_sva #(
     .i_fin_valid     (i_fin_valid),
     .i_fin_cell      (i_fin_cell),
     .i_fin_entry     (i_fin_entry),
-    .i_rel_valid     (i_rel_valid),
-    .o_rel_ready     (o_rel_ready),
-    .i_rel_cell      (i_rel_cell),
+    .i_rel_valid     (rel_pend),
+    .o_rel_ready     (rel_taken),
+    .i_rel_cell      (rel_pend_cell),
     .o_credit_valid  (o_credit_valid),
     .o_credit        (o_credit),
     .o_free_cells    (o_free_cells),

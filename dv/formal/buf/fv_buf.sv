@@ -15,7 +15,9 @@ module fv_buf
 #(
     parameter int NUM_PORTS = 2,
     parameter int NUM_CELLS = 16,
-    // Release accepted to free pulse, through the count pipeline
+    // Finish to free pulse, through the count pipeline. A release frees one
+    // cycle sooner after its ready, because it was picked from its request
+    // flop in the cycle before.
     parameter int COUNT_LAT = 3,
     // Property groups to check: bit 0 cell conservation, bit 1 reference counts.
     // A run with one group reaches a greater depth in the same time.
@@ -196,6 +198,10 @@ module fv_buf
   addr_t       [COUNT_LAT-1:0]                zero_head_r;
   logic                                       zero_now;
   addr_t                                      zero_head;
+  logic                                       zero_rel_now;
+  addr_t                                      zero_rel_head;
+  logic        [COUNT_LAT-1:0]                zero_valid_nxt;
+  addr_t       [COUNT_LAT-1:0]                zero_head_nxt;
 
   logic                                       grant;
   slot_t                                      new_slot;
@@ -273,6 +279,8 @@ module fv_buf
     build_last_nxt = build_last_r;
     zero_now       = 1'b0;
     zero_head      = '0;
+    zero_rel_now   = 1'b0;
+    zero_rel_head  = '0;
 
     // A cell reaches its port, which starts a frame or links the cell on
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -323,8 +331,8 @@ module fv_buf
     if (rel_take) begin
       owed_nxt[rel_slot][rel_port] = 1'b0;
       if ((owed_r[rel_slot] & ~(NUM_PORTS'(1) << rel_port)) == '0) begin
-        zero_now  = 1'b1;
-        zero_head = rel_head;
+        zero_rel_now  = 1'b1;
+        zero_rel_head = rel_head;
       end
     end
 
@@ -352,6 +360,16 @@ module fv_buf
     end
   end
 
+  // Zero events, a release entering one stage later than a finish
+  always_comb begin
+    zero_valid_nxt = {zero_valid_r[COUNT_LAT-2:0], zero_now};
+    zero_head_nxt  = {zero_head_r[COUNT_LAT-2:0], zero_head};
+    if (zero_rel_now) begin
+      zero_valid_nxt[1] = 1'b1;
+      zero_head_nxt[1]  = zero_rel_head;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int c = 0; c < NUM_CELLS; c++) begin
@@ -376,7 +394,7 @@ module fv_buf
       alloc_seen_r     <= i_alloc_valid;
       push_r           <= push;
       fin_ready_hist_r <= {fin_ready_hist_r[PIPE_LAT-2:0], o_fin_ready};
-      zero_valid_r     <= {zero_valid_r[COUNT_LAT-2:0], zero_now};
+      zero_valid_r     <= zero_valid_nxt;
     end
   end
 
@@ -389,7 +407,7 @@ module fv_buf
     build_last_r <= build_last_nxt;
     alloc_port_r <= i_alloc.port;
     push_cell_r  <= push_cell;
-    zero_head_r  <= {zero_head_r[COUNT_LAT-2:0], zero_head};
+    zero_head_r  <= zero_head_nxt;
   end
 
   // Admission
@@ -528,7 +546,10 @@ module fv_buf
 
     if (started_r && i_rst_n && CHECKS[1]) begin
       // A frame is freed exactly once, COUNT_LAT cycles after the finish or
-      // release that leaves it owed nowhere, with its own entry
+      // COUNT_LAT - 1 cycles after the release that leaves it owed nowhere,
+      // with its own entry. A release is never picked in the cycle of a
+      // finish, so the two never meet in one stage.
+      a_zero_apart : assert (!(zero_valid_r[0] && zero_rel_now));
       a_free_when_zero : assert (free_valid == zero_valid_r[COUNT_LAT-1]);
       a_free_frame : assert (!free_valid || (free_cell == cell_t'(zero_head_r[COUNT_LAT-1])));
       a_free_entry :

@@ -7,6 +7,8 @@ module tb_buf;
   localparam int CYCLE_LIMIT = 1_500_000;
   localparam int ACCT_W = $bits(frame_acct_t);
   localparam int META_W = $bits(meta_t);
+  // A request shown in cycle t with nothing in its way sees its ready in t + 2
+  localparam int READY_LAT = 2;
 
   // Frame states
   localparam int FR_NONE = 0;
@@ -959,6 +961,25 @@ module tb_buf;
     end
   endtask
 
+  task automatic direct_read(input int port, input cell_t cell_id, input int word,
+                             input bit lossless);
+    int n;
+    begin_cycle();
+    rd_valid[port] = 1'b1;
+    rd_req[port].cell_id = cell_id;
+    rd_req[port].word = WORD_IDX_W'(word);
+    rd_req[port].lossless = lossless;
+    end_cycle();
+    n = 0;
+    while (!acc_rd[port]) begin
+      begin_cycle();
+      end_cycle();
+      n++;
+      check(n < 100, "directed read never taken");
+      if (n >= 100) break;
+    end
+  endtask
+
   // Build a stored frame: cells, words, then the finish
   task automatic make_frame(input int src, input int ncells, input int count, input bit lossless,
                             input bit bank, input bit finish, output int id);
@@ -1037,11 +1058,13 @@ module tb_buf;
     wr_req[3].lossless = 1'b0;
     wr_req[3].data = rnd_word();
     end_cycle();
-    check(acc_wr[3], "write not taken in the first cycle after reset");
+    check(!acc_wr[3], "write ready in the first cycle after reset");
     begin_cycle();
     end_cycle();
     check(last_alloc_ok && (last_alloc_cell == cell_t'(1)), $sformatf(
           "first cell after reset %0d, expected 1", last_alloc_cell));
+    idle(READY_LAT - 1);
+    check(acc_wr[3], "write from the first cycle after reset not taken two cycles later");
     for (int w = 1; w < WORDS_PER_CELL; w++) begin
       direct_write(3, cell_t'(1), w, 1'b0);
     end
@@ -1052,12 +1075,7 @@ module tb_buf;
     idle(2);
     // Read it back on port 0 and release
     for (int w = 0; w < WORDS_PER_CELL; w++) begin
-      begin_cycle();
-      rd_valid[0] = 1'b1;
-      rd_req[0].cell_id = cell_t'(1);
-      rd_req[0].word = WORD_IDX_W'(w);
-      rd_req[0].lossless = 1'b0;
-      end_cycle();
+      direct_read(0, cell_t'(1), w, 1'b0);
     end
     idle(6);
     check(exp_rd[0].size() == 0, "word reads not answered");
@@ -1084,6 +1102,7 @@ module tb_buf;
       rd_req[p].lossless = (p == 4);
     end
     end_cycle();
+    idle(READY_LAT);
     check(acc_rd == NUM_PORTS'(1 << 4), $sformatf("lossless read not first, took %b", acc_rd));
     idle(8);
     check(rd_valid == '0, "reads left waiting");
@@ -1097,6 +1116,7 @@ module tb_buf;
       wr_req[p].data = rnd_word();
     end
     end_cycle();
+    idle(READY_LAT);
     check(acc_wr == NUM_PORTS'(1 << 7), $sformatf("lossless write not first, took %b", acc_wr));
     idle(6);
     check(wr_valid == '0, "writes left waiting");
@@ -1107,6 +1127,7 @@ module tb_buf;
       rel_cell[p]  = fr_cells[id][0];
     end
     end_cycle();
+    idle(READY_LAT);
     for (int i = 0; i < 4; i++) begin
       check($onehot(acc_rel), "release not taken in an adjacent cycle");
       if (i < 3) begin
@@ -1137,6 +1158,7 @@ module tb_buf;
       meta_rd_cell[p] = fr_cells[id][0];
     end
     end_cycle();
+    idle(READY_LAT);
     check(acc_rd == NUM_PORTS'(6'h3F), $sformatf("one read served %b", acc_rd));
     check(acc_meta == NUM_PORTS'(6'h3F), $sformatf("one metadata read served %b", acc_meta));
     seen = 1'b0;
@@ -1180,6 +1202,7 @@ module tb_buf;
       rel_cell[p]  = fr_cells[id][0];
     end
     end_cycle();
+    idle(READY_LAT);
     taken = 0;
     for (int i = 0; i < 9; i++) begin
       check($onehot(acc_rel), $sformatf("release cycle %0d took %b", i, acc_rel));
@@ -1220,7 +1243,8 @@ module tb_buf;
     end_test();
   endtask
 
-  // A link read taken in the cycle of the allocation that writes that link
+  // A link read picked in the cycle of the allocation that writes that link.
+  // The read is shown one cycle ahead, since it is picked from its flop.
   task automatic test_link_collision();
     int id;
     cell_t first_cell;
@@ -1231,13 +1255,15 @@ module tb_buf;
     live_frames++;
     direct_alloc(4, 1'b0, 1'b1, '0, id, first_cell);
     begin_cycle();
-    drive_alloc(4, POOL_SHARED, !first_cell[0], 1'b0, first_cell, id, 1'b0);
     link_rd_valid[6] = 1'b1;
     link_rd_cell[6]  = first_cell;
     end_cycle();
-    check(acc_link[6], "link read not taken");
+    begin_cycle();
+    drive_alloc(4, POOL_SHARED, !first_cell[0], 1'b0, first_cell, id, 1'b0);
+    end_cycle();
     begin_cycle();
     end_cycle();
+    check(acc_link[6], "link read not taken");
     second_cell = last_alloc_cell;
     idle(4);
     check(exp_link[6].size() == 0, "link read not answered");
@@ -1302,7 +1328,8 @@ module tb_buf;
       if (acc_rd != '0) reads++;
       if (acc_wr != '0) writes++;
       if ((acc_rd != '0) && (acc_wr != '0)) both++;
-      if ((acc_rd == '0) && (acc_wr == '0)) none++;
+      // The first handshakes come READY_LAT cycles after the first requests
+      if ((i >= READY_LAT) && (acc_rd == '0) && (acc_wr == '0)) none++;
     end
     for (
         int i = 0; (i < 50) && ((rd_valid & ~acc_rd) != '0 || (wr_valid & ~acc_wr) != '0); i++
