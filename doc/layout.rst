@@ -304,6 +304,40 @@ robin. These paths need changes in the RTL. Its hold fails by up to 2.4 ns
 from ``i_wr_req`` data bits to ``u_arb.wdata_r``, with 2.3 ns of clock tree
 insertion delay on a 4.2 mm die.
 
+The buffer manager was then changed so that every request port (word writes
+and reads, metadata and link reads, releases) goes into request flops and
+every ready comes from a flop. Run alone through clock tree synthesis with
+two threads, and timed the same way, it fails setup by 0.40 ns at the slow
+corner in 28 endpoints and meets it at the fast corner with +2.59 ns. The
+flow's own report gives -0.08 ns. Hold is -2.47 ns slow and -1.96 ns fast at
+that stage, from ``i_wr_req`` data bits to ``u_arb.wdata_r`` as before, and
+is left to the hold repair of the later steps. The run stopped after clock
+tree synthesis, so there is no routed figure. The remaining setup paths are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Worst slack, slow corner (ns)
+     - Endpoints
+   * - Write pick from the request flops (``u_wr_req``) through the one-hot
+       select of the ten ports' data into ``u_arb.wdata_r``
+     - -0.40
+     - 22
+   * - ``i_fin_valid`` through the release gating of ``u_refcnt`` into
+       ``u_refcnt.rd_en_r``, most of it hold delay cells
+     - -0.25
+     - 1
+   * - ``i_alloc`` through the pop of a free list into its RAM queue
+       pointers
+     - -0.05
+     - 5
+
+The write data path can be taken off the pick by flopping the grant and
+selecting the data one cycle later, while the port still holds it, with the
+bank address delayed by the same cycle. The finish path needs ``i_fin_valid``
+in a flop before it gates the releases.
+
 ``kf_admit`` had -0.12 ns of setup slack after global route, from the
 configuration input ``i_cfg`` through the PFC logic (``u_pfc``) into
 ``u_pfc.o_pause_req``. Hold repair had put delay cells on the same path, so

@@ -159,10 +159,12 @@ Results
 -------
 
 The figures below come from one ``make synth`` run on the full design as
-listed in ``rtl/kf_tm.f``. The RTL has changed since in three places, which
+listed in ``rtl/kf_tm.f``. The RTL has changed since in four places, which
 were not synthesized again: the duplicate discard table was split into three
 modules with the same logic, the pause request is masked with ``PAUSE_EN``,
-and writes of ``XON`` and ``XOFF`` are checked against each other.
+writes of ``XON`` and ``XOFF`` are checked against each other, and the
+buffer manager takes every request into a flop and drives every ready from
+one.
 
 .. list-table::
    :header-rows: 1

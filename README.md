@@ -110,20 +110,21 @@ column is the requirement.
 | RTL line and branch coverage, top-level tests | 90% | 98.3% of lines, 98.3% of branches, 34 of 34 cover points of the test plan reached | `make coverage` |
 | Proofs at reduced sizes | pass | 12 of 12 tasks: scheduler wait bound and free list unbounded, buffer cells and counts bounded at depth 13 to 19, duplicate discard exactly-once bounded at depth 20 | `make formal` |
 | Murphi models of the duplicate discard | no error | 642,072 and 10,541,431 states, no error | `make model` |
-| Layout of every unit at full size on IHP SG13G2, routed, both corners | every net routed, no router DRC violation, no negative setup or hold slack | not finished for any unit; two runs stopped in global or detailed route, after clock tree synthesis the buffer manager at -7.86 ns and the frame pipeline at -0.40 ns, the other units that got there at +0.01 to +2.92 ns (`doc/layout.rst`) | `make pnr` |
+| Layout of every unit at full size on IHP SG13G2, routed, both corners | every net routed, no router DRC violation, no negative setup or hold slack | not finished for any unit; two runs stopped in global or detailed route, after clock tree synthesis the buffer manager at -0.40 ns at the slow corner with its request flops (flow report -0.08 ns) and the frame pipeline at -0.40 ns, the other units that got there at +0.01 to +2.92 ns (`doc/layout.rst`) | `make pnr` |
 | All 30 mutants | killed, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent with eqy (m03), 2 waived (m04, m25) | `make mutants` |
 | Synthesized netlist from X in Icarus, idle inputs | every control output known after reset | known from the first cycle after reset through the table clear and 500 cycles past it | `make gate` |
 | Top-level tests on the synthesized netlist | one test passes | 3 of 3 passed (`test_unicast_full_rate`, `test_forward_mask`, `test_copies_same_cycle[prp]`), also on the floorplan netlist | `make gate` |
-| Full-size synthesis on IHP SG13G2, timed after the floorplan step | 80 MHz | 511,252 instances (422,016 after synthesis, the rest tie cells), 70 SRAM macros, 23.60 mm² (macros 15.02 mm²); worst setup slack +2.204 ns slow, +5.868 ns fast; hold -0.993 ns at SRAM inputs before the clock tree; run before three small RTL changes listed in `doc/synthesis.rst` | `make synth` |
+| Full-size synthesis on IHP SG13G2, timed after the floorplan step | 80 MHz | 511,252 instances (422,016 after synthesis, the rest tie cells), 70 SRAM macros, 23.60 mm² (macros 15.02 mm²); worst setup slack +2.204 ns slow, +5.868 ns fast; hold -0.993 ns at SRAM inputs before the clock tree; run before four RTL changes listed in `doc/synthesis.rst` | `make synth` |
 
 ## Known issues
 
 - `make pnr` has not passed. No unit has finished its layout, so there is
-  no routed figure. After clock tree synthesis the buffer manager fails
-  setup by up to 10.3 ns at the slow corner: the bank bit of a write request
-  goes through the read pick and the write pick into `u_arb.bank_addr_r` and
-  straight out to `o_wr_ready`, and the free engine's busy flag reaches
-  `o_link_rd_ready` through two round robins. `kf_stats` fails by 1.2 ns on
+  no routed figure. After clock tree synthesis the buffer manager, now with
+  request flops on every request port and every ready from a flop, fails
+  setup by up to 0.40 ns at the slow corner in 28 endpoints: the write pick
+  selecting the ten ports' data into `u_arb.wdata_r`, `i_fin_valid` into
+  the count RAM read enable, and `i_alloc` into the free list pointers.
+  `kf_stats` fails by 1.2 ns on
   its combinational counter read, `kf_admit` by 0.12 ns after global
   route, and `kf_eof_pipe` by 0.40 ns from `i_cfg` through the merge to
   `o_lkp_sa` (`doc/layout.rst`). These need RTL changes.
