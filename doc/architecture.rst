@@ -126,8 +126,13 @@ flop. No ready or response of the unit depends on an input of the same cycle,
 and an input passes at most a few gates before its first flop, because the
 unit is placed on a die of 4.2 mm and its ports see long wires. A requester
 still holds valid and request until ready. The write data is the exception:
-only the word address and class wait in a flop, and the data is taken from
-the port in the cycle of the pick, which the port still holds.
+only the word address and class wait in a flop. The write grant and the bank
+request are held one more cycle in flops, and the data is taken from the port
+in that cycle, which is the cycle of its ready. The select of the ten ports'
+data therefore starts at a flop rather than at the end of the pick, and word
+reads pass the same extra flop, so they answer one cycle later than the
+tables. The finish waits one cycle in a flop inside the reference counts
+before it enters their pipeline, so ``i_fin_valid`` reaches nothing else.
 
 The table gives the timing at the ports of ``kf_buf_mgr``, which the unit
 testbench holds the RTL to.
@@ -143,18 +148,23 @@ testbench holds the RTL to.
    * - Next request of the same port after a ready in cycle r
      - Raised in r + 1 at the earliest, so a port gets at most one transfer
        every three cycles on each request port
-   * - Word, metadata or link read with ``ready`` in cycle r
+   * - Word read with ``ready`` in cycle r
+     - Response flag and data in r + 3
+   * - Metadata or link read with ``ready`` in cycle r
      - Response flag and data in r + 2
    * - Word write with ``ready`` in cycle r
-     - Written at the end of r, seen by every read whose ready comes later
+     - Written at the end of r + 1, seen by every read whose ready comes
+       later
    * - Metadata write, or allocation grant that writes a link, in cycle t
      - Seen by every read of that cell with ``ready`` in t + 1 or later
    * - Release with ``ready`` in cycle r that leaves the count at zero
      - The frame is queued for the free engine in r + 2
    * - Allocation grant (``i_alloc_valid``) in cycle t
      - ``o_cell_rsp_valid`` in t + 1, as before
-   * - Finish (``i_fin_valid``)
-     - Taken in its own cycle while ``o_fin_ready``, which comes from flops
+   * - Finish (``i_fin_valid``) in cycle t
+     - Taken in its own cycle while ``o_fin_ready``, which comes from flops.
+       It enters the count pipeline in t + 1, and a finish with no
+       destination queues the frame for the free engine in t + 4
 
 The arbitration itself is unchanged. Each cycle the word arbiter grants one
 read and one write in opposite banks, lossless before best effort and round
@@ -162,7 +172,10 @@ robin within each, and serves every flopped read of the picked word at once.
 A write that was left waiting gets the next cycle's bank choice, so reads and
 writes that want one bank take turns. The metadata and link tables pick round
 robin among their flops, and the reference counts take a release only in a
-cycle without a finish.
+cycle in which no finish leaves the finish flop. The free lists decide their
+refill read and bypass for both outcomes of an allocation pop, and the pop
+only selects one, which keeps ``i_alloc`` off the adders in front of the RAM
+queue pointers without changing any cycle.
 
 A port gets one transfer every three cycles, 85 bits a cycle for words
 against the 32 bits a cycle of its AXI4-Stream interface. The free engine

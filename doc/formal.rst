@@ -176,10 +176,10 @@ cell. The free pulse and the cell pushes are read inside ``kf_buf_mgr``
        once.
    * - ``a_free_when_zero``, ``a_zero_apart``
      - counts
-     - The free pulse comes exactly 3 cycles after the finish with no
-       destination, or 2 cycles after the ready of the last owed release
-       (which was picked from its request flop in the cycle before the
-       ready), and at no other time.
+     - The free pulse comes exactly 4 cycles after the finish with no
+       destination (one of them in the finish flop), or 2 cycles after the
+       ready of the last owed release (which was picked from its request flop
+       in the cycle before the ready), and at no other time.
    * - ``a_free_frame``, ``a_free_entry``
      - counts
      - The pulse names that frame's head cell and carries its cell count and

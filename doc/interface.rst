@@ -498,7 +498,8 @@ frames have no latency bound.
 
 The bound includes the cycles that the frame's word writes and its metadata,
 link and word reads spend in the request flops of the buffer manager, which
-add two cycles before each ready. The cycle timing at the buffer manager's ports is given in
+add two cycles before each ready, and the one cycle more that a word read
+takes to answer. The cycle timing at the buffer manager's ports is given in
 the microarchitecture note, section Buffer manager timing.
 
 Reset

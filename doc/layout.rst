@@ -333,10 +333,17 @@ tree synthesis, so there is no routed figure. The remaining setup paths are:
      - -0.05
      - 5
 
-The write data path can be taken off the pick by flopping the grant and
-selecting the data one cycle later, while the port still holds it, with the
-bank address delayed by the same cycle. The finish path needs ``i_fin_valid``
-in a flop before it gates the releases.
+The RTL has since been changed for all three paths, and the unit has not
+been laid out again, so the table is the state before the change. The write
+grant and the bank request now wait one more cycle in flops, and the data is
+selected from the port in that cycle, while the port still holds it. Word
+reads answer one cycle later as a result. ``i_fin_valid`` goes into a flop
+before it gates the releases, and the free list works out its refill read for
+both outcomes of the pop, which only selects one. The hold path from the
+``i_wr_req`` data bits into ``u_arb.wdata_r`` is unchanged by this, because
+the data still passes only a select of a few gates from the port to that
+flop. Its hold slack is set by the clock tree insertion delay against the
+minimum input delay, and is left to the hold repair as before.
 
 ``kf_admit`` had -0.12 ns of setup slack after global route, from the
 configuration input ``i_cfg`` through the PFC logic (``u_pfc``) into

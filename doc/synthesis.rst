@@ -159,12 +159,13 @@ Results
 -------
 
 The figures below come from one ``make synth`` run on the full design as
-listed in ``rtl/kf_tm.f``. The RTL has changed since in four places, which
+listed in ``rtl/kf_tm.f``. The RTL has changed since in five places, which
 were not synthesized again: the duplicate discard table was split into three
 modules with the same logic, the pause request is masked with ``PAUSE_EN``,
-writes of ``XON`` and ``XOFF`` are checked against each other, and the
+writes of ``XON`` and ``XOFF`` are checked against each other, the
 buffer manager takes every request into a flop and drives every ready from
-one.
+one, and the buffer manager also flops its write grant and its finish input
+and moves the allocation pop to the end of the free list pointer logic.
 
 .. list-table::
    :header-rows: 1

@@ -6,7 +6,8 @@
 // The write candidate of each bank and its request are chosen alongside the
 // read, which then only selects one of them. When a write was left waiting, the
 // next cycle lets the writes pick their bank first, so reads and writes that
-// want one bank take turns.
+// want one bank take turns. The grant and the bank request wait one cycle in
+// flops, and the write data is taken from the port in that next cycle.
 module kf_buf_arb
   import kf_tm_pkg::*;
 #(
@@ -36,6 +37,12 @@ module kf_buf_arb
   localparam int WORD_DEPTH = BANK_CELLS * WORDS_PER_CELL;
 
   typedef logic [WORD_ADDR_W-1:0] word_addr_t;
+
+  typedef struct packed {
+    cell_t                 cell_id;
+    logic [WORD_IDX_W-1:0] word;
+    logic                  lossless;
+  } wr_addr_t;
 
   function automatic word_addr_t word_addr(input logic [BANK_IDX_W-1:0] index,
                                            input logic [WORD_IDX_W-1:0] word);
@@ -76,34 +83,43 @@ module kf_buf_arb
 
   // Write pick, one candidate per bank
   logic       [ NUM_PORTS-1:0] wr_pick_bank   [NUM_BANKS];
-  wr_req_t                     wr_pick_req    [NUM_BANKS];
+  wr_addr_t                    wr_pick_req    [NUM_BANKS];
   logic       [ NUM_PORTS-1:0] wr_pick_any;
   logic                        wr_any_bank;
   logic                        wr_sel_bank;
   logic       [ NUM_PORTS-1:0] wr_grant;
   logic                        wr_go;
-  wr_req_t                     wr_sel;
+  wr_addr_t                    wr_sel;
   logic       [ NUM_PORTS-1:0] wr_above_r;
   logic       [ NUM_PORTS-1:0] wr_above_nxt;
 
   logic                        write_turn_r;
   logic                        write_turn_nxt;
 
+  // Granted bank requests, one cycle before the banks
+  logic       [ NUM_BANKS-1:0] pick_en_r;
+  logic       [ NUM_BANKS-1:0] pick_en_nxt;
+  logic       [ NUM_BANKS-1:0] pick_we_r;
+  logic       [ NUM_BANKS-1:0] pick_we_nxt;
+  word_addr_t [ NUM_BANKS-1:0] pick_addr_r;
+  word_addr_t [ NUM_BANKS-1:0] pick_addr_nxt;
+  logic       [ NUM_PORTS-1:0] wr_grant_r;
+  logic       [ WORD_BITS-1:0] wr_data;
+
   // Bank inputs, straight from flops
   logic       [ NUM_BANKS-1:0] bank_en_r;
-  logic       [ NUM_BANKS-1:0] bank_en_nxt;
   logic       [ NUM_BANKS-1:0] bank_we_r;
-  logic       [ NUM_BANKS-1:0] bank_we_nxt;
   word_addr_t [ NUM_BANKS-1:0] bank_addr_r;
-  word_addr_t [ NUM_BANKS-1:0] bank_addr_nxt;
   logic       [ WORD_BITS-1:0] wdata_r;
   logic       [ WORD_BITS-1:0] wdata_nxt;
   logic       [ WORD_BITS-1:0] bank_rdata     [NUM_BANKS];
 
-  // Read response pipe: RAM cycle, RAM output, capture
+  // Read response pipe: grant, RAM cycle, RAM output, capture
+  logic       [ NUM_PORTS-1:0] rsp_pick_r;
   logic       [ NUM_PORTS-1:0] rsp_ram_r;
   logic       [ NUM_PORTS-1:0] rsp_out_r;
   logic       [ NUM_PORTS-1:0] rsp_cap_r;
+  logic                        bank_pick_r;
   logic                        bank_ram_r;
   logic                        bank_out_r;
   logic                        bank_cap_r;
@@ -163,7 +179,11 @@ module kf_buf_arb
           rr_pick(i_wr_valid & (bank[0] ? wr_bank : ~wr_bank), wr_lossless, wr_above_r);
       wr_pick_req[bank] = '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
-        wr_pick_req[bank] = wr_pick_req[bank] | (wr_pick_bank[bank][p] ? i_wr_req[p] : '0);
+        if (wr_pick_bank[bank][p]) begin
+          wr_pick_req[bank].cell_id  = wr_pick_req[bank].cell_id | i_wr_req[p].cell_id;
+          wr_pick_req[bank].word     = wr_pick_req[bank].word | i_wr_req[p].word;
+          wr_pick_req[bank].lossless = wr_pick_req[bank].lossless | i_wr_req[p].lossless;
+        end
       end
     end
     wr_pick_any = rr_pick(i_wr_valid, wr_lossless, wr_above_r);
@@ -197,37 +217,54 @@ module kf_buf_arb
 
   // Bank requests
   always_comb begin
-    wdata_nxt = wr_go ? wr_sel.data : wdata_r;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      bank_en_nxt[b]   = 1'b0;
-      bank_we_nxt[b]   = 1'b0;
-      bank_addr_nxt[b] = bank_addr_r[b];
+      pick_en_nxt[b]   = 1'b0;
+      pick_we_nxt[b]   = 1'b0;
+      pick_addr_nxt[b] = pick_addr_r[b];
       if (rd_go && (rd_go_bank == b[0])) begin
-        bank_en_nxt[b]   = 1'b1;
-        bank_addr_nxt[b] = word_addr(rd_sel.cell_id[BANK_IDX_W:1], rd_sel.word);
+        pick_en_nxt[b]   = 1'b1;
+        pick_addr_nxt[b] = word_addr(rd_sel.cell_id[BANK_IDX_W:1], rd_sel.word);
       end else if (wr_go && (wr_sel_bank == b[0])) begin
-        bank_en_nxt[b]   = 1'b1;
-        bank_we_nxt[b]   = 1'b1;
-        bank_addr_nxt[b] = word_addr(wr_sel.cell_id[BANK_IDX_W:1], wr_sel.word);
+        pick_en_nxt[b]   = 1'b1;
+        pick_we_nxt[b]   = 1'b1;
+        pick_addr_nxt[b] = word_addr(wr_sel.cell_id[BANK_IDX_W:1], wr_sel.word);
       end
     end
+  end
+
+  // Write data of the flopped grant. The port still holds it, because its
+  // ready comes in this cycle, and the select now starts at a flop.
+  always_comb begin
+    wr_data = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      wr_data = wr_data | (wr_grant_r[p] ? i_wr_req[p].data : '0);
+    end
+    wdata_nxt = (|wr_grant_r) ? wr_data : wdata_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_turn_r <= 1'b0;
       wr_above_r   <= '0;
+      pick_en_r    <= '0;
+      pick_we_r    <= '0;
+      wr_grant_r   <= '0;
       bank_en_r    <= '0;
       bank_we_r    <= '0;
+      rsp_pick_r   <= '0;
       rsp_ram_r    <= '0;
       rsp_out_r    <= '0;
       rsp_cap_r    <= '0;
     end else begin
       write_turn_r <= write_turn_nxt;
       wr_above_r   <= wr_above_nxt;
-      bank_en_r    <= bank_en_nxt;
-      bank_we_r    <= bank_we_nxt;
-      rsp_ram_r    <= rd_served;
+      pick_en_r    <= pick_en_nxt;
+      pick_we_r    <= pick_we_nxt;
+      wr_grant_r   <= wr_grant;
+      bank_en_r    <= pick_en_r;
+      bank_we_r    <= pick_we_r;
+      rsp_pick_r   <= rd_served;
+      rsp_ram_r    <= rsp_pick_r;
       rsp_out_r    <= rsp_ram_r;
       rsp_cap_r    <= rsp_out_r;
     end
@@ -235,9 +272,11 @@ module kf_buf_arb
 
   // Datapath flops, qualified by the control flops above
   always_ff @(posedge i_clk) begin
-    bank_addr_r <= bank_addr_nxt;
+    pick_addr_r <= pick_addr_nxt;
+    bank_addr_r <= pick_addr_r;
     wdata_r     <= wdata_nxt;
-    bank_ram_r  <= rd_go_bank;
+    bank_pick_r <= rd_go_bank;
+    bank_ram_r  <= bank_pick_r;
     bank_out_r  <= bank_ram_r;
     bank_cap_r  <= bank_out_r;
   end

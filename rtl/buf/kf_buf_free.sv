@@ -52,6 +52,12 @@ module kf_buf_free
   logic                 pre_pop;
   logic [PRE_CNT_W-1:0] pre_count;
   logic [PRE_CNT_W-1:0] held;
+  logic [PRE_CNT_W-1:0] held_stay;
+  logic [PRE_CNT_W-1:0] held_popped;
+  logic                 bypass_stay;
+  logic                 bypass_popped;
+  logic                 refill_stay;
+  logic                 refill_popped;
 
   // RAM FIFO
   idx_t                 head_r;
@@ -102,12 +108,22 @@ module kf_buf_free
 
   // Entries held or on their way to the store after this cycle's pop. A pushed
   // cell goes straight into the store while this leaves room.
+  //
+  // The bypass and the refill read are worked out for both outcomes of the
+  // pop, which then only selects one. The pop comes from the admission grant
+  // late in the cycle and must not pass the adders on its way to the pointers.
   always_comb begin
-    held = pre_count + PRE_CNT_W'(ram_rd_r) + PRE_CNT_W'(ram_out_r) + PRE_CNT_W'(cap_valid_r) -
-        PRE_CNT_W'(pre_pop);
-    bypass = i_push && (held < PRE_FULL);
+    held_stay = pre_count + PRE_CNT_W'(ram_rd_r) + PRE_CNT_W'(ram_out_r) + PRE_CNT_W'(cap_valid_r);
+    held_popped = held_stay - PRE_CNT_W'(1);
+    bypass_stay = i_push && (held_stay < PRE_FULL);
+    bypass_popped = i_push && (held_popped < PRE_FULL);
+    refill_stay = (ram_used_r != '0) && ((held_stay + PRE_CNT_W'(bypass_stay)) < PRE_FULL);
+    refill_popped = (ram_used_r != '0) && ((held_popped + PRE_CNT_W'(bypass_popped)) < PRE_FULL);
+
+    held = pre_pop ? held_popped : held_stay;
+    bypass = pre_pop ? bypass_popped : bypass_stay;
     ram_wr_nxt = i_push && !bypass;
-    ram_rd_nxt = (ram_used_r != '0) && ((held + PRE_CNT_W'(bypass)) < PRE_FULL);
+    ram_rd_nxt = pre_pop ? refill_popped : refill_stay;
   end
 
   // Store update. The capture and the bypass may both fill a slot in one

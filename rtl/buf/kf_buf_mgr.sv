@@ -144,8 +144,8 @@ module kf_buf_mgr
   cell_t                      fe_push_cell;
 
   // Word writes. Only the word address and class wait in flops. The data is
-  // taken from the port in the cycle of the pick, which the port still holds
-  // because its ready comes one cycle later.
+  // taken from the port in the cycle after the pick, which is the cycle of its
+  // ready, so the port still holds it.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_wr_addr
     assign wr_addr_in[p].cell_id   = i_wr_req[p].cell_id;
     assign wr_addr_in[p].word      = i_wr_req[p].word;
@@ -390,6 +390,15 @@ module kf_buf_mgr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(o_free_cells) <= NUM_CELLS);
   a_one_alloc_per_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pop));
+
+  // The bank takes write data in the cycle of the ready
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_wr_data
+    a_wr_data_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_wr_valid[p] && !o_wr_ready[p]) |=>
+                     $stable(
+        i_wr_req[p].data
+    ));
+  end
 `endif
 
 endmodule

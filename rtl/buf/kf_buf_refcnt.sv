@@ -1,10 +1,11 @@
 // Reference counts, set at finish and decremented at release
 //
 // Finishes and releases share one read-modify-write pipeline: take, RAM read,
-// RAM output, update. A finish always enters and a release waits for a cycle
-// without one. The update stage forwards the last three writes, which the RAM
-// read could not see, so releases of one frame in adjacent cycles each take the
-// count one lower and exactly one of them frees the frame.
+// RAM output, update. A finish waits one cycle in a flop and then always
+// enters, and a release waits for a cycle without one. The update stage
+// forwards the last three writes, which the RAM read could not see, so releases
+// of one frame in adjacent cycles each take the count one lower and exactly one
+// of them frees the frame.
 module kf_buf_refcnt
   import kf_tm_pkg::*;
 #(
@@ -59,6 +60,11 @@ module kf_buf_refcnt
     rc_entry_t entry;
   } write_t;
 
+  // Finish flop
+  logic                       fin_valid_r;
+  cell_t                      fin_cell_r;
+  rc_entry_t                  fin_entry_r;
+
   // Space in the free queue after every operation in flight has pushed
   logic      [   SPACE_W-1:0] space;
   logic                       rel_allowed;
@@ -97,12 +103,27 @@ module kf_buf_refcnt
   logic                       freeing;
   logic                       underflow;
 
+  // The finish enters from a flop, so the input only reaches this flop and
+  // never the release pick or the RAM enables
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fin_valid_r <= 1'b0;
+    end else begin
+      fin_valid_r <= i_fin_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fin_cell_r  <= i_fin_cell;
+    fin_entry_r <= i_fin_entry;
+  end
+
   // Admission of new operations
   always_comb begin
-    space = SPACE_W'(FREE_DEPTH) - SPACE_W'(i_free_count) - SPACE_W'(ram_valid_r) -
-        SPACE_W'(out_valid_r) - SPACE_W'(upd_valid_r);
+    space = SPACE_W'(FREE_DEPTH) - SPACE_W'(i_free_count) - SPACE_W'(fin_valid_r) -
+        SPACE_W'(ram_valid_r) - SPACE_W'(out_valid_r) - SPACE_W'(upd_valid_r);
     o_fin_ready = space >= FIN_ROOM;
-    rel_allowed = !i_fin_valid && (space >= REL_ROOM);
+    rel_allowed = !fin_valid_r && (space >= REL_ROOM);
   end
 
   kf_buf_rr #(
@@ -124,12 +145,12 @@ module kf_buf_refcnt
   // Take stage. A release whose read would meet the write of its cell in the
   // RAM cycle skips the RAM, since the forwarding covers that write.
   always_comb begin
-    take_valid = i_fin_valid || rel_take;
-    take.fin = i_fin_valid;
-    take.cell_id = i_fin_valid ? i_fin_cell : i_rel_cell[rel_index];
-    take.entry = i_fin_entry;
+    take_valid = fin_valid_r || rel_take;
+    take.fin = fin_valid_r;
+    take.cell_id = fin_valid_r ? fin_cell_r : i_rel_cell[rel_index];
+    take.entry = fin_entry_r;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      rd_en_nxt[b] = rel_take && !i_fin_valid && (take.cell_id[0] == b[0]) &&
+      rd_en_nxt[b] = rel_take && !fin_valid_r && (take.cell_id[0] == b[0]) &&
           !(upd_valid_r && (upd_write.cell_id == take.cell_id));
     end
   end
@@ -211,7 +232,7 @@ module kf_buf_refcnt
   a_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) upd_valid_r |-> !underflow);
   a_free_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(i_free_count) +
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(i_free_count) + int'(fin_valid_r) +
                    int'(ram_valid_r) + int'(out_valid_r) + int'(upd_valid_r) <= FREE_DEPTH);
   a_fin_has_cells :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fin_valid |->
@@ -226,8 +247,8 @@ module kf_buf_refcnt
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_rel
     // A frame is released only after it was enqueued, which follows its finish
     a_fin_rel_apart :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_fin_valid && i_rel_valid[p]) |->
-                     (i_rel_cell[p] != i_fin_cell));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (fin_valid_r && i_rel_valid[p]) |->
+                     (i_rel_cell[p] != fin_cell_r));
     a_rel_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rel_valid[p] && !o_rel_ready[p]) |=>
                      (i_rel_valid[p] && $stable(

@@ -14,9 +14,9 @@ module kf_buf_sva
     parameter int NUM_PORTS = kf_tm_pkg::NUM_PORTS,
     parameter int NUM_CELLS = kf_tm_pkg::NUM_CELLS,
     /* verilator lint_on VARHIDDEN */
-    // Release taken from its request flop to free pulse, through the count
-    // pipeline
-    parameter int COUNT_LAT = 3
+    // Finish to free pulse, through the finish flop and the count pipeline. A
+    // release taken from its request flop frees one cycle sooner.
+    parameter int COUNT_LAT = 4
 ) (
     input logic                        i_clk,
     input logic                        i_rst_n,
@@ -49,16 +49,16 @@ module kf_buf_sva
   } frame_state_t;
 
   // Cells
-  logic                         held_r       [NUM_CELLS];
-  int                           owner_r      [NUM_CELLS];
+  logic                         held_r         [NUM_CELLS];
+  int                           owner_r        [NUM_CELLS];
   int                           free_count_r;
 
   // Frame slots
-  logic                         busy_r       [NUM_SLOTS];
-  frame_state_t                 frame_r      [NUM_SLOTS];
-  logic         [   PORT_W-1:0] owed_r       [NUM_SLOTS];
-  cells_t                       left_r       [NUM_SLOTS];
-  rc_entry_t                    entry_r      [NUM_SLOTS];
+  logic                         busy_r         [NUM_SLOTS];
+  frame_state_t                 frame_r        [NUM_SLOTS];
+  logic         [   PORT_W-1:0] owed_r         [NUM_SLOTS];
+  cells_t                       left_r         [NUM_SLOTS];
+  rc_entry_t                    entry_r        [NUM_SLOTS];
 
   logic                         alloc_seen_r;
   alloc_t                       alloc_r;
@@ -66,6 +66,8 @@ module kf_buf_sva
   cell_t                        push_cell_r;
   logic         [COUNT_LAT-1:0] zero_valid_r;
   cell_t        [COUNT_LAT-1:0] zero_cell_r;
+  logic         [COUNT_LAT-1:0] zero_valid_nxt;
+  cell_t        [COUNT_LAT-1:0] zero_cell_nxt;
 
   // Events of this cycle
   logic                         rsp_ok;
@@ -79,6 +81,7 @@ module kf_buf_sva
   int                           push_slot;
   int                           credit_slot;
   logic                         zero_now;
+  logic                         zero_rel_now;
   cell_t                        zero_cell;
 
   function automatic logic in_range(input cell_t cell_id);
@@ -111,16 +114,19 @@ module kf_buf_sva
     free_slot = in_range(free_cell) ? owner_r[free_cell] : 0;
     push_slot = in_range(fe_push_cell) ? owner_r[fe_push_cell] : 0;
 
-    // Count reaching zero
+    // Count reaching zero, a release entering one stage later than a finish
     zero_now  = 1'b0;
     zero_cell = '0;
     if (i_fin_valid && (i_fin_entry.count == '0)) begin
       zero_now  = 1'b1;
       zero_cell = i_fin_cell;
     end
-    if (rel_take && (owed_r[rel_slot] == PORT_W'(1))) begin
-      zero_now  = 1'b1;
-      zero_cell = rel_cell;
+    zero_valid_nxt = {zero_valid_r[COUNT_LAT-2:0], zero_now};
+    zero_cell_nxt  = {zero_cell_r[COUNT_LAT-2:0], zero_cell};
+    zero_rel_now   = rel_take && (owed_r[rel_slot] == PORT_W'(1));
+    if (zero_rel_now) begin
+      zero_valid_nxt[COUNT_LAT-3] = 1'b1;
+      zero_cell_nxt[COUNT_LAT-3]  = rel_cell;
     end
 
     // The credited frame, searched only when a credit comes
@@ -150,7 +156,7 @@ module kf_buf_sva
     end else begin
       alloc_seen_r <= i_alloc_valid;
       push_r       <= fe_push;
-      zero_valid_r <= {zero_valid_r[COUNT_LAT-2:0], zero_now};
+      zero_valid_r <= zero_valid_nxt;
       free_count_r <= free_count_r - int'(rsp_ok) + int'(fe_push);
 
       // Cell handed out
@@ -201,7 +207,7 @@ module kf_buf_sva
   always_ff @(posedge i_clk) begin
     alloc_r     <= i_alloc;
     push_cell_r <= fe_push_cell;
-    zero_cell_r <= {zero_cell_r[COUNT_LAT-2:0], zero_cell};
+    zero_cell_r <= zero_cell_nxt;
   end
 
   // Cell conservation
@@ -226,6 +232,8 @@ module kf_buf_sva
                    free_count_r - int'(alloc_seen_r && (alloc_r.pool != POOL_NONE)));
 
   // Reference counts
+  a_zero_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(zero_valid_r[COUNT_LAT-4] && zero_rel_now));
   a_free_when_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_valid == zero_valid_r[COUNT_LAT-1]);
   a_free_frame :

@@ -15,10 +15,10 @@ module fv_buf
 #(
     parameter int NUM_PORTS = 2,
     parameter int NUM_CELLS = 16,
-    // Finish to free pulse, through the count pipeline. A release frees one
-    // cycle sooner after its ready, because it was picked from its request
-    // flop in the cycle before.
-    parameter int COUNT_LAT = 3,
+    // Finish to free pulse, through the finish flop and the count pipeline. A
+    // release frees two cycles sooner after its ready, because it skips the
+    // finish flop and was picked from its request flop in the cycle before.
+    parameter int COUNT_LAT = 4,
     // Property groups to check: bit 0 cell conservation, bit 1 reference counts.
     // A run with one group reaches a greater depth in the same time.
     parameter logic [1:0] CHECKS = 2'b11
@@ -360,13 +360,13 @@ module fv_buf
     end
   end
 
-  // Zero events, a release entering one stage later than a finish
+  // Zero events, a release entering two stages later than a finish
   always_comb begin
     zero_valid_nxt = {zero_valid_r[COUNT_LAT-2:0], zero_now};
     zero_head_nxt  = {zero_head_r[COUNT_LAT-2:0], zero_head};
     if (zero_rel_now) begin
-      zero_valid_nxt[1] = 1'b1;
-      zero_head_nxt[1]  = zero_rel_head;
+      zero_valid_nxt[COUNT_LAT-2] = 1'b1;
+      zero_head_nxt[COUNT_LAT-2]  = zero_rel_head;
     end
   end
 
@@ -546,10 +546,10 @@ module fv_buf
 
     if (started_r && i_rst_n && CHECKS[1]) begin
       // A frame is freed exactly once, COUNT_LAT cycles after the finish or
-      // COUNT_LAT - 1 cycles after the release that leaves it owed nowhere,
-      // with its own entry. A release is never picked in the cycle of a
-      // finish, so the two never meet in one stage.
-      a_zero_apart : assert (!(zero_valid_r[0] && zero_rel_now));
+      // COUNT_LAT - 2 cycles after the release that leaves it owed nowhere,
+      // with its own entry. A release is never picked in the cycle that the
+      // finish leaves its flop, so the two never meet in one stage.
+      a_zero_apart : assert (!(zero_valid_r[COUNT_LAT-3] && zero_rel_now));
       a_free_when_zero : assert (free_valid == zero_valid_r[COUNT_LAT-1]);
       a_free_frame : assert (!free_valid || (free_cell == cell_t'(zero_head_r[COUNT_LAT-1])));
       a_free_entry :

@@ -10,8 +10,9 @@ module fv_buf_refcnt
     parameter int NUM_PORTS  = 2,
     parameter int NUM_CELLS  = 8,
     parameter int FREE_DEPTH = 16,
-    // Release accepted to free pulse
-    parameter int COUNT_LAT  = 3
+    // Finish to free pulse. A release frees one cycle sooner after it is
+    // accepted, because it skips the finish flop.
+    parameter int COUNT_LAT  = 4
 ) (
     input logic                        i_clk,
     input logic                        i_rst_n,
@@ -109,6 +110,9 @@ module fv_buf_refcnt
   addr_t                                    rel_cell;
   logic                                     zero_now;
   addr_t                                    zero_cell;
+  logic                                     zero_rel_now;
+  logic      [COUNT_LAT-1:0]                zero_valid_nxt;
+  addr_t     [COUNT_LAT-1:0]                zero_cell_nxt;
 
   always_comb begin
     rel_take = 1'b0;
@@ -126,9 +130,14 @@ module fv_buf_refcnt
       zero_now  = 1'b1;
       zero_cell = i_fin_cell[ADDR_W-1:0];
     end
-    if (rel_take && ((owed_r[rel_cell] & ~(NUM_PORTS'(1) << rel_port)) == '0)) begin
-      zero_now  = 1'b1;
-      zero_cell = rel_cell;
+    zero_rel_now   = rel_take && ((owed_r[rel_cell] & ~(NUM_PORTS'(1) << rel_port)) == '0);
+
+    // A release enters one stage later than a finish
+    zero_valid_nxt = {zero_valid_r[COUNT_LAT-2:0], zero_now};
+    zero_cell_nxt  = {zero_cell_r[COUNT_LAT-2:0], zero_cell};
+    if (zero_rel_now) begin
+      zero_valid_nxt[COUNT_LAT-3] = 1'b1;
+      zero_cell_nxt[COUNT_LAT-3]  = rel_cell;
     end
   end
 
@@ -140,7 +149,7 @@ module fv_buf_refcnt
       zero_valid_r     <= '0;
     end else begin
       fin_ready_hist_r <= {fin_ready_hist_r[PIPE_LAT-2:0], fin_ready};
-      zero_valid_r     <= {zero_valid_r[COUNT_LAT-2:0], zero_now};
+      zero_valid_r     <= zero_valid_nxt;
       if (i_fin_valid) begin
         live_r[i_fin_cell[ADDR_W-1:0]] <= 1'b1;
         owed_r[i_fin_cell[ADDR_W-1:0]] <= i_fin_dest;
@@ -158,7 +167,7 @@ module fv_buf_refcnt
     if (i_fin_valid) begin
       entry_r[i_fin_cell[ADDR_W-1:0]] <= fin_entry;
     end
-    zero_cell_r <= {zero_cell_r[COUNT_LAT-2:0], zero_cell};
+    zero_cell_r <= zero_cell_nxt;
   end
 
   // Callers
@@ -198,6 +207,8 @@ module fv_buf_refcnt
   // Properties
   always_ff @(posedge i_clk) begin
     if (started_r && i_rst_n) begin
+      // A release is never taken in the cycle that the finish leaves its flop
+      a_zero_apart : assert (!(zero_valid_r[COUNT_LAT-4] && zero_rel_now));
       a_free_when_zero : assert (free_valid == zero_valid_r[COUNT_LAT-1]);
       a_free_frame : assert (!free_valid || (free_cell == cell_t'(zero_cell_r[COUNT_LAT-1])));
       a_free_entry :

@@ -9,6 +9,9 @@ module tb_buf;
   localparam int META_W = $bits(meta_t);
   // A request shown in cycle t with nothing in its way sees its ready in t + 2
   localparam int READY_LAT = 2;
+  // Answers after the ready: the word read passes one more flop than a table
+  localparam int WORD_RSP_LAT = 3;
+  localparam int TABLE_RSP_LAT = 2;
 
   // Frame states
   localparam int FR_NONE = 0;
@@ -1143,8 +1146,8 @@ module tb_buf;
 
   task automatic test_one_read_many_ports();
     int id;
-    bit seen;
-    bit meta_seen;
+    int seen_at;
+    int meta_seen_at;
     start_test("one_read_many_ports");
     make_frame(5, 2, 6, 1'b1, 1'b1, 1'b1, id);
     idle(2);
@@ -1161,16 +1164,22 @@ module tb_buf;
     idle(READY_LAT);
     check(acc_rd == NUM_PORTS'(6'h3F), $sformatf("one read served %b", acc_rd));
     check(acc_meta == NUM_PORTS'(6'h3F), $sformatf("one metadata read served %b", acc_meta));
-    seen = 1'b0;
-    meta_seen = 1'b0;
-    for (int i = 0; i < 6; i++) begin
+    seen_at = 0;
+    meta_seen_at = 0;
+    for (int i = 1; i <= 6; i++) begin
       begin_cycle();
-      seen |= (rd_rsp == NUM_PORTS'(6'h3F));
-      meta_seen |= (meta_rd_rsp == NUM_PORTS'(6'h3F));
+      if ((seen_at == 0) && (rd_rsp == NUM_PORTS'(6'h3F))) seen_at = i;
+      if ((meta_seen_at == 0) && (meta_rd_rsp == NUM_PORTS'(6'h3F))) meta_seen_at = i;
       end_cycle();
     end
-    check(seen, "word answer did not reach six ports in one cycle");
-    check(meta_seen, "metadata answer did not reach six ports in one cycle");
+    check(seen_at == WORD_RSP_LAT, $sformatf(
+          "word answer to six ports %0d cycles after the ready, expected %0d", seen_at, WORD_RSP_LAT
+          ));
+    check(meta_seen_at == TABLE_RSP_LAT, $sformatf(
+          "metadata answer to six ports %0d cycles after the ready, expected %0d",
+          meta_seen_at,
+          TABLE_RSP_LAT
+          ));
     // Six releases at once
     begin_cycle();
     for (int p = 0; p < 6; p++) begin

@@ -105,8 +105,8 @@ column is the requirement.
 | Lossless multicast to three ports under the same load, one destination paused for 60,000 cycles | no lossless drop | 774 copies, 0 lost, the 13 frames held for the paused port sent after the release, no copy started there that was not picked before the pause | `make test` (`test_multicast_one_partner_pauses`) |
 | Headroom per pair, sixteen pairs at once, with partners that stop 2,736 cycles after the request rises and send the densest pattern of the 4,338 byte times counted from the cell that enters XOFF (28 frames of 129 bytes, then a maximum-size frame) | no lossless drop at `HEAD_PAIR` 68 and `HEAD_SIZE` 1,088, request within 40 cycles of that cell | 68 cells per pair arrive after XOFF: no drop at 68 (1,088 cells held), 16 frames dropped at 67. Maximum-size frames only: 36 cells, no drop. The request rises 20 to 29 cycles after the first beat of the cell that enters XOFF | `make test` (`test_headroom_limit`) |
 | Duplicate discard with the table 75% occupied | no duplicate, no false discard | 3,072 live entries, 3,000 second copies: 0 duplicates, 0 false discards, 0 stash overflows | `make test` (`tb_ddt`, `test_occupancy`) |
-| Lossless frame to an idle port, last byte in to first byte out | 40 cycles | 26 to 30 cycles; 26 to 27 in the plan's worst case (redundant GOOSE to nine ports meeting nine best-effort frame ends) | `make test` (`test_idle_port_latency`, `test_worst_case_latency`) |
-| Lossless frame to a busy port | one maximum-size frame | 392 cycles, limit 426 | `make test` (`test_busy_port_latency`) |
+| Lossless frame to an idle port, last byte in to first byte out | 40 cycles | 27 to 31 cycles; 28 in the plan's worst case (redundant GOOSE to nine ports meeting nine best-effort frame ends) | `make test` (`test_idle_port_latency`, `test_worst_case_latency`) |
+| Lossless frame to a busy port | one maximum-size frame | 393 cycles, limit 426 | `make test` (`test_busy_port_latency`) |
 | RTL line and branch coverage, top-level tests | 90% | 98.3% of lines, 98.3% of branches, 34 of 34 cover points of the test plan reached | `make coverage` |
 | Proofs at reduced sizes | pass | 12 of 12 tasks: scheduler wait bound and free list unbounded, buffer cells and counts bounded at depth 13 to 19, duplicate discard exactly-once bounded at depth 20 | `make formal` |
 | Murphi models of the duplicate discard | no error | 642,072 and 10,541,431 states, no error | `make model` |
@@ -114,7 +114,7 @@ column is the requirement.
 | All 30 mutants | killed, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent with eqy (m03), 2 waived (m04, m25) | `make mutants` |
 | Synthesized netlist from X in Icarus, idle inputs | every control output known after reset | known from the first cycle after reset through the table clear and 500 cycles past it | `make gate` |
 | Top-level tests on the synthesized netlist | one test passes | 3 of 3 passed (`test_unicast_full_rate`, `test_forward_mask`, `test_copies_same_cycle[prp]`), also on the floorplan netlist | `make gate` |
-| Full-size synthesis on IHP SG13G2, timed after the floorplan step | 80 MHz | 511,252 instances (422,016 after synthesis, the rest tie cells), 70 SRAM macros, 23.60 mm² (macros 15.02 mm²); worst setup slack +2.204 ns slow, +5.868 ns fast; hold -0.993 ns at SRAM inputs before the clock tree; run before four RTL changes listed in `doc/synthesis.rst` | `make synth` |
+| Full-size synthesis on IHP SG13G2, timed after the floorplan step | 80 MHz | 511,252 instances (422,016 after synthesis, the rest tie cells), 70 SRAM macros, 23.60 mm² (macros 15.02 mm²); worst setup slack +2.204 ns slow, +5.868 ns fast; hold -0.993 ns at SRAM inputs before the clock tree; run before five RTL changes listed in `doc/synthesis.rst` | `make synth` |
 
 ## Known issues
 
@@ -124,7 +124,8 @@ column is the requirement.
   setup by up to 0.40 ns at the slow corner in 28 endpoints: the write pick
   selecting the ten ports' data into `u_arb.wdata_r`, `i_fin_valid` into
   the count RAM read enable, and `i_alloc` into the free list pointers.
-  `kf_stats` fails by 1.2 ns on
+  The RTL has since been changed for these three paths and has not been
+  laid out again. `kf_stats` fails by 1.2 ns on
   its combinational counter read, `kf_admit` by 0.12 ns after global
   route, and `kf_eof_pipe` by 0.40 ns from `i_cfg` through the merge to
   `o_lkp_sa` (`doc/layout.rst`). These need RTL changes.
