@@ -1,5 +1,6 @@
 """Stimulus writer, runner and log reader for the Kaifeng-TM testbench."""
 
+import fcntl
 import json
 import os
 import re
@@ -318,6 +319,16 @@ def build():
     missing = [str(path) for path in sources if not path.exists()]
     if missing:
         raise SimError("missing sources: " + ", ".join(missing))
+
+    # Parallel test workers share one build, so the first one builds and the
+    # others wait on the lock and then find the binary current
+    BUILD.mkdir(parents=True, exist_ok=True)
+    with open(BUILD / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        return _build_locked(sources)
+
+
+def _build_locked(sources):
     if BINARY.exists() and BINARY.stat().st_mtime > max(path.stat().st_mtime for path in sources):
         return BINARY
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
@@ -326,7 +337,6 @@ def build():
                "-o", "Vtb_top", "--Mdir", str(BUILD / "obj"), "-j", str(os.cpu_count() or 4)]
     if COVERAGE:
         command += ["--coverage-line", "--coverage-user"]
-    BUILD.mkdir(parents=True, exist_ok=True)
     started = time.time()
     result = subprocess.run(command, cwd=REPO, capture_output=True, text=True)
     output = result.stdout + result.stderr
