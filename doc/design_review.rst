@@ -3,8 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it,
 working concrete cases through it. A second review of the plan followed with
-six more cases. Each row gives the failing case, its severity, the fix or the
-reason for none, and the test or run that covers it. Tests are pytest tests in
+six more cases, and a third one after the timing changes for 80 MHz. Each row
+gives the failing case, its severity, the fix or the reason for none, and the
+test or run that covers it. Tests are pytest tests in
 ``dv/tests`` unless the row names a unit testbench (``dv/unit``) or a proof
 (``dv/formal``).
 
@@ -169,3 +170,88 @@ below.
        included. ``HEAD_PAIR`` 68, ``HEAD_SIZE`` 1,088, ``SHARED_SIZE`` 704.
      - ``test_pfc.py::test_headroom_limit``,
        ``test_pfc.py::test_sustained_oversubscription``
+
+Timing changes for 80 MHz
+-------------------------
+
+Request flops in the buffer manager, a registered counter read with one more
+APB wait state in the statistics window, registered admission settings and a
+registered lookup request in the frame pipeline changed the plan's cycle
+timing, so the plan was reviewed again in the same way. The review read the
+plan with the first form of the buffer manager's request flops. The write
+grant flop in front of the banks and the beat register at the ingress port
+came later, add one cycle each to the path of a frame, and were not
+reviewed. Two findings (the lossless latency cases) are requirement misses
+that the design does not fix yet, and their tests fail, as the README's
+known issues say.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Ten 65-byte lossless frames end in one cycle, one of them for idle
+       port 1, while eight busy ports pick their next frame in the cycle that
+       frame reaches its scheduler. Twenty word writes, nine descriptors ahead
+       in the pipeline and eight metadata reads of the same bank (picked round
+       robin) put it at least 42 cycles plus the lookup latency after its
+       last byte, against 40.
+     - high
+     - Not fixed. Picking metadata and link reads lossless first, and
+       reading the first word of the head cell with the metadata, would
+       remove up to 13 cycles. The test measures 45 to 50 cycles.
+     - ``test_targets.py::test_idle_port_pick_collision`` (fails, known
+       issue)
+   * - A lossless frame for a busy port is enqueued just after the last word
+       of frame A was read, and the port has already picked the next
+       best-effort frame B while words of A wait in its FIFO. The lossless
+       frame waits for the rest of A and all of B, about 1,061 cycles against
+       40 plus one maximum-size frame (1,038 at line rate). This was in the
+       plan before the timing changes.
+     - high
+     - Not fixed. Keeping the pick open until its metadata read is issued
+       would let a lossless queue that becomes eligible replace it. The test
+       measures 1,088 cycles.
+     - ``test_targets.py::test_busy_port_pick_ahead`` (fails, known issue)
+   * - A multicast frame stored for two ports gets releases in adjacent
+       cycles. If each reads the count before the other's write lands, the
+       count stays at 1 and the frame is never freed.
+     - high
+     - The plan did not say so, but the reference count pipeline forwards the
+       last three writes into the update stage, so each release takes the
+       count one lower. The plan now states it.
+     - ``tb_buf`` (``test_multicast_release``: nine copies released in nine
+       adjacent cycles), ``make formal`` (buffer counts)
+   * - A release takes the count down two cycles after it is taken, while a
+       finish arriving then writes its count on the same RAM write port.
+     - high
+     - Not a fault of the design, which the plan did not describe.
+       Finishes and releases share one read-modify-write pipeline with one
+       take a cycle, so their writes never meet. The plan now states it.
+     - ``tb_buf`` (``test_random``, ``test_finish_burst``), ``make formal``
+       (buffer counts)
+   * - Lossless cells that all land in one bank empty it while the other bank
+       and the pools still have room, and the next grant finds no cell.
+     - high
+     - The allocation takes the other bank when the wanted one is empty. The
+       plan now states it.
+     - ``tb_buf`` (``test_fresh_then_reuse`` fills both banks to the last
+       cell, and the model checks the bank of every allocation, allowing the
+       other bank only when the wanted one is empty)
+   * - The specification counted configuration timing from "the cycle the
+       register changes" and the plan from a change of ``i_cfg``, which can be
+       read one cycle apart.
+     - medium
+     - Both now count from the cycle in which the write's ``pready`` is high:
+       decisions and ``o_pause_req`` use the new value from that cycle + 3.
+     - ``test_cfg_traffic.py::test_pause_en_toggled_in_xoff``, ``tb_adm``
+       (``config_timing``, ``pause_enable_timing``)
+   * - The free engine's demand was given as 0.12 cells a cycle, which holds
+       only for maximum-size frames.
+     - low
+     - The plan now gives 0.20 cells a cycle (129-byte frames) against one
+       cell every three cycles for chains.
+     - ``test_targets.py::test_line_rate_sweep``

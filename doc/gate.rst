@@ -119,8 +119,10 @@ Results
 -------
 
 The figures come from ``make gate JOBS=3`` on the netlist of one full-size
-``make synth`` run of the current RTL: 422,016 instances in Yosys's count,
-70 of them SRAM macros, with the units kept as separate modules.
+``make synth`` run: 422,016 instances in Yosys's count, 70 of them SRAM
+macros, with the units kept as separate modules. That run predates the RTL
+changes listed in the synthesis note, so the checks have not been repeated on
+the current RTL.
 
 .. list-table::
    :header-rows: 1

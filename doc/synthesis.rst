@@ -159,13 +159,22 @@ Results
 -------
 
 The figures below come from one ``make synth`` run on the full design as
-listed in ``rtl/kf_tm.f``. The RTL has changed since in five places, which
-were not synthesized again: the duplicate discard table was split into three
-modules with the same logic, the pause request is masked with ``PAUSE_EN``,
-writes of ``XON`` and ``XOFF`` are checked against each other, the
-buffer manager takes every request into a flop and drives every ready from
-one, and the buffer manager also flops its write grant and its finish input
-and moves the allocation pop to the end of the free list pointer logic.
+listed in ``rtl/kf_tm.f``. The RTL has changed since in these places, which
+were not synthesized again at full size:
+
+* the duplicate discard table was split into three modules with the same
+  logic
+* the pause request is masked with ``PAUSE_EN``, and writes of ``XON`` and
+  ``XOFF`` are checked against each other
+* the buffer manager takes every request into a flop, drives every ready
+  from one, flops its write grant and its finish input, and moves the
+  allocation pop to the end of the free list pointer logic
+* ``kf_stats`` registers its events and its read, and ``kf_regs`` adds a
+  wait state in the statistics window
+* admission registers its settings, and the frame pipeline registers its
+  lookup request and descriptor ready
+* the ingress port registers its stream inputs and settings, and the queue
+  counters decode the dequeue class once
 
 .. list-table::
    :header-rows: 1

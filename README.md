@@ -111,13 +111,23 @@ column is the requirement.
 | Proofs at reduced sizes | pass | 12 of 12 tasks: scheduler wait bound and free list unbounded, buffer cells and counts bounded at depth 13 to 19, duplicate discard exactly-once bounded at depth 20 | `make formal` |
 | Murphi models of the duplicate discard | no error | 642,072 and 10,541,431 states, no error | `make model` |
 | Layout of every unit at full size on IHP SG13G2, routed, both corners | every net routed, no router DRC violation, no negative setup or hold slack | not finished for any unit; two runs stopped in global or detailed route, after clock tree synthesis the buffer manager at -7.86 ns and the frame pipeline at -0.40 ns (+0.02 ns once its lookup request was registered), the other units that got there at +0.01 to +2.92 ns (`doc/layout.rst`) | `make pnr` |
-| All 30 mutants | killed, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent with eqy (m03), 2 waived (m04, m25). The line of m04 is gone since the lookup request was registered, so its row waits for a replacement | `make mutants` |
+| All 30 mutants | killed, or proved equivalent, at most two waived | MUTANTS_FIGURE | `make mutants` |
 | Synthesized netlist from X in Icarus, idle inputs | every control output known after reset | known from the first cycle after reset through the table clear and 500 cycles past it | `make gate` |
 | Top-level tests on the synthesized netlist | one test passes | 3 of 3 passed (`test_unicast_full_rate`, `test_forward_mask`, `test_copies_same_cycle[prp]`), also on the floorplan netlist | `make gate` |
 | Full-size synthesis on IHP SG13G2, timed after the floorplan step | 80 MHz | 511,252 instances (422,016 after synthesis, the rest tie cells), 70 SRAM macros, 23.60 mm² (macros 15.02 mm²); worst setup slack +2.204 ns slow, +5.868 ns fast; hold -0.993 ns at SRAM inputs before the clock tree; run before three small RTL changes listed in `doc/synthesis.rst` | `make synth` |
 
 ## Known issues
 
+- Target 4 is missed in two cases, and their tests fail as expected
+  failures listed in `dv/tests/known_failures.txt` (a pass fails the suite).
+  Ten 65-byte lossless frames ending in one cycle, one for an idle port, while
+  eight busy ports pick their next frames together, leave the idle port up to
+  IDLE_WORST cycles after their last byte in, against 40
+  (`test_idle_port_pick_collision`). A lossless frame for a busy port that
+  arrives just after the port has picked its next best-effort frame waits
+  behind two frames, up to BUSY_WORST cycles against 1,038 at line rate
+  (`test_busy_port_pick_ahead`). The design review table gives the fixes,
+  which are not made.
 - `make pnr` has not passed. No unit has finished its layout, so there is
   no routed figure. After clock tree synthesis the buffer manager fails
   setup by up to 10.3 ns at the slow corner: the bank bit of a write request
@@ -145,8 +155,8 @@ column is the requirement.
   charges. The MAC then sends a resume and a new pause, and `PAUSE_EVENTS`
   counts one more event. No frame is lost. Found by the admission unit
   testbench, which accepts it.
-- The waived mutants m04 and m25 are equivalent at the ports but not inside
-  their modules.
+- The waived mutant m25 is equivalent at the ports but not inside its
+  module.
 - The coverage figure comes from the top-level tests only; the unit
   testbenches are not instrumented.
 - The Murphi pipeline model had to be cut to two sub-tables of one one-way
@@ -158,8 +168,9 @@ column is the requirement.
 - The word read arbiter cannot favour ports whose egress FIFO is empty, as
   the plan asked, because the buffer manager does not see the FIFOs. Reads
   are lossless first, then round robin.
-- A redundant frame can wait up to 3 cycles for a table slot, which the
-  plan's 28-cycle budget leaves out. The measured worst case is 23 cycles.
+- A redundant frame can wait up to 3 cycles for a table slot in the frame
+  pipeline's take register, which holds every later pick, and the plan's
+  28-cycle budget leaves this out.
 - `test_reset_accounting` allows the drop count before reset to differ from
   the model by one frame per source port, because threshold decisions count
   the cells of frames still arriving on other ports, which the model cannot
@@ -175,6 +186,21 @@ column is the requirement.
   `kf_ddt` and `kf_ddt_match`, because it depends on `NUM_PORTS`. Lint and an
   assertion catch a width mismatch, but not a change of field order in only
   one of them.
+- The full-size synthesis and the gate-level checks ran on the RTL before
+  the timing changes of the buffer manager, statistics, registers, admission,
+  frame pipeline, ingress port and queue counters (`doc/synthesis.rst`,
+  `doc/gate.rst`).
+- Some unit ports are still combinational from other unit inputs and are
+  checked only against their port budgets: `kf_regs` passes the APB address
+  to `kf_stats`, and `kf_eof_pipe` drives its lookup valid, end-of-frame
+  request and commit outputs from the table's ready and result and from the
+  admission answer of the same cycle, as the table and admission timing
+  require.
+- With its beat register, the ingress port drops `o_tready` for two cycles
+  when a beat meets a one-cycle parser stall. No beat is lost, and at line
+  rate `o_tready` stays high. A `PORT_CTRL` write that lands while a frame's
+  first beat waits in the hold register applies to that frame, which no
+  test checks.
 - The macro mapping of the RAM wrappers is checked only by `make gate`, which
   runs three top-level tests on the synthesized netlist with the PDK's
   functional SRAM models. There is no unit test of the wrappers with macros.
