@@ -202,7 +202,7 @@ known issues say.
      - high
      - Not fixed. Picking metadata and link reads lossless first, and
        reading the first word of the head cell with the metadata, would
-       remove up to 13 cycles. The test measures 45 to 50 cycles.
+       remove up to 13 cycles. The test measures 49 to 52 cycles.
      - ``test_targets.py::test_idle_port_pick_collision`` (fails, known
        issue)
    * - A lossless frame for a busy port is enqueued just after the last word

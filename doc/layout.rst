@@ -199,261 +199,193 @@ step, before the reset has a buffer tree.
 Results
 -------
 
-The first layout of every unit was started with ``syn/pnr.sh`` (the script
-behind ``make pnr``), five units side by side with one thread each, on a
-machine shared with other work. None had reached the end of the flow when
-this was written, so the table below holds the figures that the runs had
-produced by then, and no unit has a routed result yet. The cell counts are
-those of the flow's synthesis step, and the slack is the flow's own report
-after clock tree synthesis (``4_cts_final.rpt``, placement parasitics),
-which is not a sign-off figure.
+Every unit was laid out again on the current RTL with ``syn/pnr.sh``,
+``KF_UNITS`` set to groups of units, two to four side by side with one or
+two threads each, on a machine shared with simulation. Only the edge egress
+port (``kf_egr_port``) finished the flow, in 3.6 hours, and
+``syn/pnr_report.py`` passes it: 12,624 cells after layout, 0.58 mm\ :sup:`2`,
+every net routed, no router DRC violation, the supply grid connected, and no
+negative slack at either corner after parasitic extraction. The scheduler (``kf_sched``) was routed with no DRC
+violation, but its run was stopped during the final report step. That step
+and ``syn/pnr_timing.tcl`` were then run again with the flow's own targets
+on the routed database, which gave the figures in the table, and
+``syn/pnr_report.py`` still fails the unit because the recorded run ended
+with status 143. For the other units the table gives the furthest figure
+each run had produced: the flow's own report after clock tree synthesis
+(``4_cts_final.rpt``, placement parasitics) and, where the run got that far,
+the timing repair after global route (global route parasitics). Neither is a
+sign-off figure. The cell counts are those of the flow's synthesis step.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Cells after synthesis
-     - Macros
      - Die (mm\ :sup:`2`)
-     - Worst setup slack after clock tree synthesis (ns)
+     - Setup slack after clock tree synthesis, slow (ns)
+     - After global route
      - State
    * - ``kf_ddt``
-     - 72,908
-     - 24
+     - 65,680
      - 7.29
-     - 0.01
-     - global route
+     - +0.01
+     - not reached
+     - stopped in global route
    * - ``kf_admit``
-     - 49,638
-     - 0
+     - 52,310
      - 1.44
-     - 0.03
-     - detailed route
+     - +0.01
+     - not reached
+     - stopped in global route
    * - ``kf_stats``
-     - 40,169
-     - 0
+     - 40,438
      - 1.35
+     - +0.03
      - not reached
-     - second attempt, synthesis
-   * - ``kf_buf_mgr``
-     - 18,902
-     - 26
-     - 17.64
-     - -7.86
-     - global route, congestion iterations
-   * - ``kf_queue_mgr``
-     - 17,845
-     - 20
-     - 7.84
-     - 0.03
-     - detailed route
+     - stopped in global route
    * - ``kf_regs``
-     - 17,865
-     - 0
+     - 18,178
      - 0.74
+     - +0.01
+     - -0.13, -0.11 after repair, hold met
+     - detailed route
+   * - ``kf_queue_mgr``
+     - 16,172
+     - 7.84
+     - +0.07
+     - +0.22, hold met
+     - detailed route
+   * - ``kf_buf_mgr``
+     - 14,023
+     - 17.64
+     - -0.97
      - not reached
-     - waiting
+     - global route
    * - ``kf_ing_port``
-     - 11,771
-     - 0
+     - 14,374
      - 0.67
-     - not reached
-     - waiting
-   * - ``kf_egr_port``, ``kf_egr_port_ring``
-     - 7,124 (port 0)
-     - 0
+     - +0.75
+     - +0.15 after repair, hold met (earlier RTL: +0.01)
+     - global route
+   * - ``kf_egr_port``
+     - 7,124
      - 0.58
-     - not reached
-     - waiting
+     - +2.92
+     - +2.77, hold met
+     - finished: routed with no DRC violation and no unrouted net, setup +2.859 ns slow and +3.996 ns fast, hold +0.708 ns slow and +0.052 ns fast after extraction
+   * - ``kf_egr_port_ring``
+     - 7,203
+     - 0.58
+     - +2.97
+     - +2.82
+     - detailed route
    * - ``kf_eof_pipe``
-     - 4,127
-     - 0
+     - 4,606
      - 1.10
-     - not reached
-     - waiting
+     - +0.02
+     - -0.02, hold met
+     - global route
    * - ``kf_sched``
      - 1,972
-     - 0
      - 0.44
-     - 0.67 (first attempt)
-     - second attempt waiting
-
-Two first attempts were stopped and changed the configuration:
-
-- ``kf_stats`` failed in clock tree synthesis. Hold repair reached the
-  resizer's limit of 20 % new buffers with 4,523 endpoints failing by up to
-  0.79 ns, most of them counter flops fed from inputs. The unit's inputs
-  have a minimum delay of 0.3 ns against an ideal clock edge, while its
-  flops see the clock tree's insertion delay. ``syn/repair.tcl`` now allows
-  50 %.
-- ``kf_sched`` had its 2,636 port bits one track apart on a 420 um die and
-  still had 922 Metal2 and Metal3 spacing violations and shorts after three
-  detailed route iterations. Pins are now two tracks apart and the dies of
-  the units with thousands of port bits were enlarged.
-
-The buffer manager fails setup by up to 10.3 ns at the slow corner and
-1.6 ns at the fast corner, in 568 endpoints, when its database after clock
-tree synthesis (``4_cts.odb``) is timed per corner with placement
-parasitics. The flow's own report gives -7.86 ns for the same stage. The
-worst paths start at the bank bit of a write request (``i_wr_req[*].cell_id``
-bit 0) and pass through the read round robin (``u_arb.u_rd_rr``) and then
-the write pick into ``u_arb.bank_addr_r``, or straight out to
-``o_wr_ready``. ``o_link_rd_ready`` is reached from ``u_free_eng.busy_r``
-through the free engine's step round robin and the link table's read round
-robin. These paths need changes in the RTL. Its hold fails by up to 2.4 ns
-from ``i_wr_req`` data bits to ``u_arb.wdata_r``, with 2.3 ns of clock tree
-insertion delay on a 4.2 mm die.
-
-The buffer manager was then changed so that every request port (word writes
-and reads, metadata and link reads, releases) goes into request flops and
-every ready comes from a flop. Run alone through clock tree synthesis with
-two threads, and timed the same way, it fails setup by 0.40 ns at the slow
-corner in 28 endpoints and meets it at the fast corner with +2.59 ns. The
-flow's own report gives -0.08 ns. Hold is -2.47 ns slow and -1.96 ns fast at
-that stage, from ``i_wr_req`` data bits to ``u_arb.wdata_r`` as before, and
-is left to the hold repair of the later steps. The run stopped after clock
-tree synthesis, so there is no routed figure. The remaining setup paths are:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Path
-     - Worst slack, slow corner (ns)
-     - Endpoints
-   * - Write pick from the request flops (``u_wr_req``) through the one-hot
-       select of the ten ports' data into ``u_arb.wdata_r``
-     - -0.40
-     - 22
-   * - ``i_fin_valid`` through the release gating of ``u_refcnt`` into
-       ``u_refcnt.rd_en_r``, most of it hold delay cells
-     - -0.25
-     - 1
-   * - ``i_alloc`` through the pop of a free list into its RAM queue
-       pointers
-     - -0.05
-     - 5
-
-The RTL has since been changed for all three paths, and the unit has not
-been laid out again, so the table is the state before the change. The write
-grant and the bank request now wait one more cycle in flops, and the data is
-selected from the port in that cycle, while the port still holds it. Word
-reads answer one cycle later as a result. ``i_fin_valid`` goes into a flop
-before it gates the releases, and the free list works out its refill read for
-both outcomes of the pop, which only selects one. The hold path from the
-``i_wr_req`` data bits into ``u_arb.wdata_r`` is unchanged by this, because
-the data still passes only a select of a few gates from the port to that
-flop. Its hold slack is set by the clock tree insertion delay against the
-minimum input delay, and is left to the hold repair as before.
-
-``kf_admit`` had -0.12 ns of setup slack after global route, from the
-configuration input ``i_cfg`` through the PFC logic (``u_pfc``) into
-``u_pfc.o_pause_req``. Hold repair had put delay cells on the same path, so
-the minimum input delay costs setup here as well.
-
-``kf_stats`` failed setup from ``i_addr`` to ``o_rdata`` by 1.2 ns after
-clock tree synthesis, because its counter read was combinational between
-two port budgets. The read is now registered in ``kf_stats`` and the
-statistics window takes a second APB wait state. Both register units were
-then run alone, one after the other, with the flow's ``cts`` target and
-the unit's own ``KF_UNIT`` and ``WORK_HOME``. The table gives the flow's
-report after clock tree synthesis (``4_cts_final.rpt``), with placement
-parasitics.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Worst setup slack, slow corner (ns)
-     - Worst hold slack, fast corner (ns)
-     - Hold repair
-     - Worst setup path
-   * - ``kf_stats``
-     - +0.03 (-2.30 after detailed placement)
-     - +0.20
-     - 450 buffers for 4,726 endpoints
-     - ``i_addr[2]`` through the address decode and the read multiplexer
-       into ``rdata_r``
-   * - ``kf_regs``
-     - +0.01 (+0.24 after detailed placement)
-     - +0.20
-     - 2,982 buffers for 2,680 endpoints
-     - ``i_paddr[11]`` through the address decode and the read data
-       multiplexer into ``rdata_r`` (``o_prdata``)
-
-In both units the worst path runs from an address input, so its capture
-flop gains the clock tree's insertion delay (about 1.1 ns in ``kf_stats``)
-against the ideal input edge. In ``kf_regs`` the hold repair has put 1.3 ns
-of delay cells on that path next to ``rdata_r``. Neither unit has been
-routed, so these slacks are not sign-off figures.
-
-Second run of the small units
------------------------------
-
-The first runs above were stopped at 14:46, each still in global or detailed
-route. The six small units were then started again with ``syn/pnr.sh``
-(``KF_UNITS`` set to them, four side by side with two threads each) on a
-quiet machine. The table gives the state 40 minutes later, with the flow's
-own report after clock tree synthesis (``4_cts_final.rpt``), which is again
-not a sign-off figure. ``kf_regs`` and ``kf_egr_port_ring`` had not started.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Worst setup slack after clock tree synthesis (ns)
-     - Worst hold slack (ns)
-     - State
-   * - ``kf_sched``
      - +1.67
-     - +0.20
-     - detailed route, 492 violations left in the second iteration
-   * - ``kf_egr_port``
-     - +2.92
-     - +0.20
-     - detailed route, first iteration
-   * - ``kf_ing_port``
-     - +0.05
-     - not reported
-     - detailed route, first iteration
-   * - ``kf_eof_pipe``
-     - -0.40
-     - -0.25
-     - global route
+     - +1.29
+     - routed with no DRC violation and no unrouted net, setup +1.667 ns slow and +3.501 ns fast, hold +0.514 ns slow and +0.204 ns fast after extraction (see below)
 
-``kf_eof_pipe`` fails on a path from the configuration input ``i_cfg``
-through the descriptor merge (``u_merge``) straight to the lookup output
-``o_lkp_sa``. Between two port budgets of 3.75 ns this leaves 5 ns, so the
-path must be registered in the unit or its budget checked at the top level.
+The hold repair after global route met its 0.2 ns margin in every unit that
+got there. Setup did not survive global route in two of the units with the
+thinnest margins: ``kf_regs`` fails by 0.13 ns (0.11 ns after the flow's
+repair) and ``kf_eof_pipe`` by 0.02 ns. Three runs were stopped in global
+route to free the machine for the final checks. The earlier run of the ingress port, before its stream inputs
+were registered, failed setup by 0.44 ns after global route, from
+``i_tdata`` through the parser into ``u_parse.o_sof_req``, and the repair
+brought it to +0.01 ns.
 
-Registered lookup request
+The buffer manager is the one unit that fails after clock tree synthesis.
+Its worst path runs from the read capture flops (``u_arb.cap_r``) through
+the bank select to the output ``o_rd_data``. The launching flops see 3.45 ns
+of clock tree on the 4.2 mm die, and the wire to the output pins takes most
+of the rest, so the output budget of 3.75 ns is missed by 0.97 ns. Driving
+``o_rd_data`` from a flop placed at the pins, one cycle later, is the likely
+fix, and it is not made. The first form of its request flops had given
+-0.08 ns in the same report.
+
+Timing changes to the RTL
 -------------------------
 
-The frame pipeline now drives the lookup request from its take register and
-the descriptor ready from a flop, and ``kf_admit`` registers the settings it
-reads. ``kf_eof_pipe`` was laid out again on its own with the flow's ``cts``
-target (two threads). After clock tree synthesis (``4_cts_final.rpt``) it
-meets setup at the slow corner by 0.02 ns, with no negative hold slack. The
-worst path runs from ``i_desc_valid`` through the merge into the take
-register. Hold repair put five delay cells on it (3.1 ns), because the
-inputs arrive 0.3 ns after the edge while the capturing flops see up to
-0.9 ns of clock tree, so this margin may not survive routing. Registering
-the descriptors on entry would take those cells off the merge.
+The first layouts of every unit, stopped in global or detailed route, showed
+these failures after clock tree synthesis, all on paths from a unit input
+into deep logic or straight to an output:
 
-The unit keeps a few short paths from an input straight to an output. The
-lookup valid is gated by ``i_lkp_ready``, because the table accepts a lookup
-only in a cycle it is ready. The end decision request carries the table
-result of its own cycle, and the queue, metadata, finish, commit and
-own-frame outputs use the admission answer of their cycle, because the table
-expects the commit in the cycle after its result. Each of them has at least
-the worst slack above.
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst setup slack, slow (ns)
+     - Path
+     - Change
+   * - ``kf_buf_mgr``
+     - -10.3 (568 endpoints)
+     - bank bit of a write request through the read and write picks into
+       ``u_arb.bank_addr_r`` and out to ``o_wr_ready``, and the free engine's
+       busy flag through two round robins to ``o_link_rd_ready``
+     - request flops on every request port, every ready from a flop, then
+       the write grant flopped before the banks, the finish into a flop and
+       the free list pop moved to the end of its pointer logic
+   * - ``kf_stats``
+     - -1.2
+     - ``i_addr`` to ``o_rdata``, a combinational counter read
+     - registered events, clear and read, and a second APB wait state in
+       the statistics window
+   * - ``kf_eof_pipe``
+     - -0.40
+     - ``i_cfg`` through the descriptor merge to ``o_lkp_sa``
+     - lookup request from the take register, descriptor ready from a flop
+   * - ``kf_admit``
+     - -0.12 (after global route)
+     - ``i_cfg`` through the PFC logic
+     - settings registered on entry
+   * - ``kf_ing_port``
+     - -0.44 before repair (after global route)
+     - ``i_tdata`` through the parser
+     - stream inputs, settings and ``i_init_done`` registered on entry
+   * - ``kf_queue_mgr``
+     - +0.02
+     - ``i_deq_class`` into the queue counters
+     - class decoded once, counter results prepared per class
+
+Between the two buffer manager changes the unit was run through clock tree
+synthesis on its own and failed setup by 0.40 ns at the slow corner in 28
+endpoints (the write data select into ``u_arb.wdata_r``, ``i_fin_valid``
+into the count RAM read enable, ``i_alloc`` into the free list pointers),
+which the second change addresses. Hold at ``u_arb.wdata_r`` was -2.47 ns
+before repair, from ``i_wr_req`` data bits, with 2.3 ns of clock tree delay
+on a 4.2 mm die.
+
+Two first attempts changed the configuration. ``kf_stats`` failed in clock
+tree synthesis, because hold repair reached the resizer's limit of 20 % new
+buffers with 4,523 endpoints failing, most of them counter flops fed from
+inputs, so ``syn/repair.tcl`` now allows 50 %. ``kf_sched`` had its 2,636
+port bits one track apart on a 420 um die and still had 922 Metal2 and
+Metal3 spacing violations and shorts after three detailed route iterations,
+so pins are now two tracks apart and the dies of the units with thousands of
+port bits were enlarged. The second run of ``kf_sched`` routed with no DRC
+violation after five iterations, but did not reach the final report.
+
+Most of the remaining margin at unit inputs is taken by hold delay cells.
+The inputs have a minimum delay of 0.3 ns against an ideal clock edge, while
+the capturing flops see 0.6 to 2.3 ns of clock tree, so the flow puts up to
+3 ns of delay cells on paths from inputs. At the top level the launching
+flops sit on the same clock tree, so this is pessimistic, but we keep the
+constraint because the unit runs cannot know the top-level tree.
 
 Not run
 -------
 
-No unit finished its layout in either run, so there is no routed figure,
-DRC count or unrouted net count yet, and ``syn/pnr_report.py`` has not read
-a complete set of reports. ``make pnr`` does not
-lay out the top level, and nothing checks the paths between units. The
-interlink ingress port (port 8) is not laid out. The layout is checked by the router's DRC and a power grid
+Only ``kf_egr_port`` finished its layout, so the other units have no
+routed timing, DRC count or unrouted net count, and ``syn/pnr_report.py``
+has read one complete set of reports. ``make pnr`` does not lay out the top level, and
+nothing checks the paths between units. The interlink ingress port (port 8)
+is not laid out. The layout is checked by the router's DRC and a power grid
 connectivity check only. Neither the GDS merge nor KLayout DRC, LVS or IR
 drop analysis is run.

@@ -45,6 +45,12 @@ per egress port the exact set of frames, and the exact order within each
 the tests check the rules the specification gives, such as no lossless frame
 lost, pause asserted and released, and counters that add up.
 
+A test that shows a target missed stays in the suite. It is listed with its
+reason in ``dv/tests/known_failures.txt``, and ``conftest.py`` marks it as a
+strict expected failure, so it still runs and must still fail. A pass fails
+the suite until the list and the README's known issues are brought up to
+date.
+
 Test plan
 ---------
 

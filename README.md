@@ -100,18 +100,20 @@ column is the requirement.
 |---|---|---|---|
 | Line rate, ten ports, every size 64 to 1,522 bytes with FCS, all ports started in one cycle | no loss | 29,180 frames, 0 lost, no ingress stall, 1.0000 Gb/s per port | `make test` (`test_line_rate_sweep`) |
 | One egress oversubscribed 9-to-1 by best effort, lossless bursts up to the budget | no lossless drop | 0 of 76 lossless frames lost (66-cell bursts from three pausing edge ports against `HEAD_PAIR` 68, 30 cells from a ring port against its guaranteed pool of 32), with `SHARED_SIZE` at 704 and at 120, pause asserted and released | `make test` (`test_oversubscribed_lossless_bursts`) |
-| Target 2 with the pause loop closed: nine sources 9-to-1 onto one egress port at line rate, GOOSE and SV from four pausing edge ports, 32-cell bursts per class from the interlinks, PFC partners reacting after 2,736 cycles, an egress partner pausing priorities 0, 5 and 6 | no lossless drop | 21,892 frames, 0 of 6,592 lossless frames lost, pause asserted and released on all eight pairs (33 to 35 times per class 5 pair, 106 to 120 per class 6 pair), at most 47 cells per pair arriving in one pause episode against `HEAD_PAIR` 68. In 371 egress pause spans, 83 frames of a paused class started after the pause rose, each with at most 95 bytes of frames ahead of it, so all had been picked before the rise (FIFO 128 bytes) | `make test` (`test_sustained_oversubscription`) |
-| The same load with partners reacting after 8,208 cycles, three response delays | lossless drops, counted | 50 class 5 frames dropped, each counted in `DROP_CLASS` and `DROP_ADMIT` | `make test` (`test_late_partner_drops_lossless`) |
+| Target 2 with the pause loop closed: nine sources 9-to-1 onto one egress port at line rate, GOOSE and SV from four pausing edge ports, 32-cell bursts per class from the interlinks, PFC partners reacting after 2,736 cycles, an egress partner pausing priorities 0, 5 and 6 | no lossless drop | 21,892 frames, 0 of 6,592 lossless frames lost, pause asserted and released on all eight pairs (34 to 36 times per class 5 pair, 118 to 131 per class 6 pair), at most 45 cells per pair arriving in one pause episode against `HEAD_PAIR` 68. In 352 egress pause spans, 76 frames of a paused class started after the pause rose, each with at most 114 bytes of frames ahead of it, so all had been picked before the rise (FIFO 128 bytes) | `make test` (`test_sustained_oversubscription`) |
+| The same load with partners reacting after 8,208 cycles, three response delays | lossless drops, counted | 89 class 5 frames dropped, each counted in `DROP_CLASS` and `DROP_ADMIT` | `make test` (`test_late_partner_drops_lossless`) |
 | Lossless multicast to three ports under the same load, one destination paused for 60,000 cycles | no lossless drop | 774 copies, 0 lost, the 14 frames held for the paused port sent after the release, no copy started there that was not picked before the pause | `make test` (`test_multicast_one_partner_pauses`) |
-| Headroom per pair, sixteen pairs at once, with partners that stop 2,736 cycles after the request rises and send the densest pattern of the 4,338 byte times counted from the cell that enters XOFF (28 frames of 129 bytes, then a maximum-size frame) | no lossless drop at `HEAD_PAIR` 68 and `HEAD_SIZE` 1,088, request within 40 cycles of that cell | 68 cells per pair arrive after XOFF: no drop at 68 (1,088 cells held), 16 frames dropped at 67. Maximum-size frames only: 36 cells, no drop. The request rises 20 to 29 cycles after the first beat of the cell that enters XOFF | `make test` (`test_headroom_limit`) |
+| Headroom per pair, sixteen pairs at once, with partners that stop 2,736 cycles after the request rises and send the densest pattern of the 4,338 byte times counted from the cell that enters XOFF (28 frames of 129 bytes, then a maximum-size frame) | no lossless drop at `HEAD_PAIR` 68 and `HEAD_SIZE` 1,088, request within 40 cycles of that cell | 68 cells per pair arrive after XOFF: no drop at 68 (1,088 cells held), 16 frames dropped at 67. Maximum-size frames only: 36 cells, no drop. The request rises 21 to 30 cycles after the first beat of the cell that enters XOFF | `make test` (`test_headroom_limit`) |
 | Duplicate discard with the table 75% occupied | no duplicate, no false discard | 3,072 live entries, 3,000 second copies: 0 duplicates, 0 false discards, 0 stash overflows | `make test` (`tb_ddt`, `test_occupancy`) |
-| Lossless frame to an idle port, last byte in to first byte out | 40 cycles | 23 to 27 cycles; 24 in the plan's worst case (redundant GOOSE to nine ports meeting nine best-effort frame ends) | `make test` (`test_idle_port_latency`, `test_worst_case_latency`) |
-| Lossless frame to a busy port | one maximum-size frame | 389 cycles, limit 426 | `make test` (`test_busy_port_latency`) |
-| RTL line and branch coverage, top-level tests | 90% | 98.3% of lines, 98.3% of branches, 34 of 34 cover points of the test plan reached | `make coverage` |
+| Lossless frame to an idle port, last byte in to first byte out | 40 cycles | 29 to 33 cycles; 30 in the plan's worst case (redundant GOOSE to nine ports meeting nine best-effort frame ends) | `make test` (`test_idle_port_latency`, `test_worst_case_latency`) |
+| Lossless frame to a busy port | one maximum-size frame | 395 cycles, limit 426 | `make test` (`test_busy_port_latency`) |
+| Lossless frame to an idle port, ten 65-byte lossless frames ending in one cycle while eight busy ports pick their next frames together | 40 cycles | missed: 49 to 52 cycles over the nine sources (known issue) | `make test` (`test_idle_port_pick_collision`, expected failure) |
+| Lossless frame to a busy port that has just picked its next best-effort frame, line-rate MAC | one maximum-size frame (1,038 cycles) | missed: up to 1,088 cycles, behind two frames (known issue) | `make test` (`test_busy_port_pick_ahead`, expected failure) |
+| RTL line and branch coverage, top-level tests | 90% | 98.6% of lines, 98.8% of branches, 34 of 34 cover points of the test plan reached | `make coverage` |
 | Proofs at reduced sizes | pass | 12 of 12 tasks: scheduler wait bound and free list unbounded, buffer cells and counts bounded at depth 13 to 19, duplicate discard exactly-once bounded at depth 20 | `make formal` |
 | Murphi models of the duplicate discard | no error | 642,072 and 10,541,431 states, no error | `make model` |
-| Layout of every unit at full size on IHP SG13G2, routed, both corners | every net routed, no router DRC violation, no negative setup or hold slack | not finished for any unit; two runs stopped in global or detailed route, after clock tree synthesis the buffer manager at -7.86 ns and the frame pipeline at -0.40 ns (+0.02 ns once its lookup request was registered), the other units that got there at +0.01 to +2.92 ns (`doc/layout.rst`) | `make pnr` |
-| All 30 mutants | killed, or proved equivalent, at most two waived | MUTANTS_FIGURE | `make mutants` |
+| Layout of every unit at full size on IHP SG13G2, routed, both corners | every net routed, no router DRC violation, no negative setup or hold slack | not met: only the edge egress port finished (`kf_egr_port`: routed, 0 DRC violations, setup +2.859 ns slow and +3.996 ns fast, hold +0.708 and +0.052 ns). The scheduler routed with 0 DRC violations and positive slack at both corners, but its run was stopped in the final report step and that step was run again by hand. On the current RTL, after clock tree synthesis (flow report, slow corner): the buffer manager -0.97 ns (`u_arb.cap_r` to `o_rd_data`), every other unit +0.01 to +2.97 ns; after global route, where reached, `kf_regs` -0.13 ns and `kf_eof_pipe` -0.02 ns, the others +0.15 to +2.82 ns, hold met in all (`doc/layout.rst`) | `make pnr` |
+| All 30 mutants | killed, or proved equivalent, at most two waived | 28 killed, 1 proved equivalent with eqy (m03, proof repeated on the current parser), 1 waived (m25). m04 left the table when its line was rewritten, and m33 was drawn in its place | `make mutants` |
 | Synthesized netlist from X in Icarus, idle inputs | every control output known after reset | known from the first cycle after reset through the table clear and 500 cycles past it | `make gate` |
 | Top-level tests on the synthesized netlist | one test passes | 3 of 3 passed (`test_unicast_full_rate`, `test_forward_mask`, `test_copies_same_cycle[prp]`), also on the floorplan netlist | `make gate` |
 | Full-size synthesis on IHP SG13G2, timed after the floorplan step | 80 MHz | 511,252 instances (422,016 after synthesis, the rest tie cells), 70 SRAM macros, 23.60 mm² (macros 15.02 mm²); worst setup slack +2.204 ns slow, +5.868 ns fast; hold -0.993 ns at SRAM inputs before the clock tree; run before three small RTL changes listed in `doc/synthesis.rst` | `make synth` |
@@ -122,29 +124,30 @@ column is the requirement.
   failures listed in `dv/tests/known_failures.txt` (a pass fails the suite).
   Ten 65-byte lossless frames ending in one cycle, one for an idle port, while
   eight busy ports pick their next frames together, leave the idle port up to
-  IDLE_WORST cycles after their last byte in, against 40
+  52 cycles after their last byte in, against 40
   (`test_idle_port_pick_collision`). A lossless frame for a busy port that
   arrives just after the port has picked its next best-effort frame waits
-  behind two frames, up to BUSY_WORST cycles against 1,038 at line rate
+  behind two frames, up to 1,088 cycles against 1,038 at line rate
   (`test_busy_port_pick_ahead`). The design review table gives the fixes,
   which are not made.
-- `make pnr` has not passed. No unit has finished its layout, so there is
-  no routed figure. After clock tree synthesis the buffer manager fails
-  setup by up to 10.3 ns at the slow corner: the bank bit of a write request
-  goes through the read pick and the write pick into `u_arb.bank_addr_r` and
-  straight out to `o_wr_ready`, and the free engine's busy flag reaches
-  `o_link_rd_ready` through two round robins. `kf_stats` fails by 1.2 ns on
-  its combinational counter read. These need RTL changes. `kf_admit`
-  failed by 0.12 ns after global route before its settings were registered
-  on entry, and `kf_eof_pipe` now meets setup after clock tree synthesis
-  by 0.02 ns, with its lookup request and descriptor ready registered
-  (`doc/layout.rst`).
+- `make pnr` has not passed, after three rounds of unit layouts. Only the
+  edge egress port has finished the flow (and passes), because a unit takes
+  hours here next to other work (3.6 hours for its 7,124 cells), so the
+  other units have no routed timing, DRC count or unrouted net count. The best figures are in `doc/layout.rst`. After clock
+  tree synthesis on the current RTL the buffer manager fails setup by
+  0.97 ns at the slow corner, from its read capture flops through the bank
+  select to `o_rd_data` across a 4.2 mm die, and every other unit meets
+  setup, five of them by only 0.01 to 0.07 ns (`kf_admit`, `kf_stats`,
+  `kf_regs`, `kf_eof_pipe`, `kf_queue_mgr`). After global route `kf_regs`
+  fails by 0.13 ns (APB address through the read multiplexer) and
+  `kf_eof_pipe` by 0.02 ns.
 - The unit inputs have a minimum input delay of 0.3 ns against an ideal
-  clock, while the unit's flops see up to 2.3 ns of clock tree delay, so the
-  larger units need up to 2.4 ns of hold delay cells at their inputs, which
-  costs setup in `kf_admit`. Paths between units are checked only as port
-  budgets, and the interlink ingress port and the top level are not laid
-  out.
+  clock, while the unit's flops see 0.6 to 3.5 ns of clock tree delay, so
+  hold repair puts up to 3 ns of delay cells on paths from inputs, which
+  takes most of the setup margin of the five units above. Outputs driven
+  from flops pay the same clock tree delay against their 3.75 ns budget.
+  Paths between units are checked only as port budgets, and the interlink
+  ingress port and the top level are not laid out.
 - Hold is negative (-0.993 ns at the slow corner) at the inputs of the SRAM
   macros in the full-size synthesis, before there is a clock tree. `make
   synth` reports it and leaves it to the layout flow's hold repair, which
@@ -177,7 +180,7 @@ column is the requirement.
   see. The fill after reset must match the fill after power-on exactly.
 - `test_headroom_limit[worst-67]` shows its drop only because the pause
   request rises at least about 6 cycles after the first beat of the cell that
-  enters XOFF (20 to 29 today). A design that met the 40-cycle bound with an
+  enters XOFF (21 to 30 today). A design that met the 40-cycle bound with an
   earlier rise would fail that case without breaking the specification.
 - The egress pause check of the pause-loop tests counts the bytes of frames
   sent after the rise, not the stored words of the frames picked before it,
