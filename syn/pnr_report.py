@@ -21,6 +21,8 @@ UNITS = os.environ.get(
 DESIGN_LINE = re.compile(
     r"^cells (\d+) macros (\d+) cell_area (\d+) macro_area (\d+) die_area (\d+) unrouted (\d+) grid_ok ([01])$")
 TIME_LINE = re.compile(r"^wall_seconds (\d+) status (\d+)$")
+LATENCY_LINE = re.compile(
+    r"^sinks (\d+) fast_mean (-?[\d.]+) slow_mean (-?[\d.]+) port_clk_latency (-?[\d.]+)$")
 DRC_METRIC = "detailedroute__route__drc_errors"
 
 
@@ -45,7 +47,9 @@ def unit_figures(unit):
         raise ReportError(f"{unit}: flow failed with status {status}, see {home / 'pnr.log'}")
     cells, macros, cell_area, macro_area, die_area, unrouted, grid_ok = (
         int(value) for value in one_line(reports / "pnr_design.txt", DESIGN_LINE))
+    latency = float(one_line(reports / "pnr_clock_latency.txt", LATENCY_LINE)[3])
     figures = {
+        "latency": latency,
         "cells": cells, "macros": macros, "cell_area": cell_area, "macro_area": macro_area,
         "die_area": die_area, "unrouted": unrouted, "grid_ok": grid_ok, "drc": drc_count(logs / "5_2_route.json"),
         "minutes": seconds / 60, "slack": {}, "worst": {}, "violators": {},
@@ -68,13 +72,13 @@ def main():
             errors.append(str(error))
 
     print(f"{'unit':<18}{'cells':>8}{'macros':>7}{'die mm2':>9}{'setup slow':>11}{'setup fast':>11}"
-          f"{'hold slow':>10}{'hold fast':>10}{'drc':>6}{'unrouted':>9}{'minutes':>8}")
+          f"{'hold slow':>10}{'hold fast':>10}{'drc':>6}{'unrouted':>9}{'minutes':>8}{'latency':>8}")
     failing = []
     for unit, fig in results.items():
         slack = fig["slack"]
         print(f"{unit:<18}{fig['cells']:>8}{fig['macros']:>7}{fig['die_area'] / 1e6:>9.2f}"
               f"{slack['slow'][0]:>11.3f}{slack['fast'][0]:>11.3f}{slack['slow'][1]:>10.3f}{slack['fast'][1]:>10.3f}"
-              f"{fig['drc']:>6}{fig['unrouted']:>9}{fig['minutes']:>8.0f}")
+              f"{fig['drc']:>6}{fig['unrouted']:>9}{fig['minutes']:>8.0f}{fig['latency']:>8.3f}")
         for corner in CORNERS:
             setup, hold = slack[corner]
             if setup < 0 and not fig["violators"][corner]:
