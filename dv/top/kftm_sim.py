@@ -190,6 +190,7 @@ class SimLog:
     errors: list = field(default_factory=list)
     apb_waits: list = field(default_factory=list)
     tx_in_reset: list = field(default_factory=list)
+    rx_ready: list = field(default_factory=list)
     done: int = None
     returncode: int = None
     path: Path = None
@@ -246,6 +247,7 @@ _LOG_PATTERNS = {
     "done": re.compile(r"done (\d+)$"),
     "apbwait": re.compile(r"apbwait (\d+) ([0-9a-f]+) (\d+)$"),
     "txreset": re.compile(r"txreset (\d+) (\d+)$"),
+    "rxready": re.compile(r"rxready (\d+) (\d+) ([01])$"),
 }
 
 
@@ -283,6 +285,8 @@ def parse_log(text):
             log.apb_waits.append((int(values[0]), int(values[1], 16), int(values[2])))
         elif word == "txreset":
             log.tx_in_reset.append((int(values[0]), int(values[1])))
+        elif word == "rxready":
+            log.rx_ready.append((int(values[0]), int(values[1]), values[2] == "1"))
         elif word == "reset":
             log.resets.append(Reset(int(values[0]), int(values[1])))
         else:

@@ -155,6 +155,7 @@ module tb_top;
     longint earliest;
     longint stall_run;
     bit ready_seen;
+    logic ready_logged;
     logic [NUM_PRIOS-1:0] request_seen;
     logic [NUM_PRIOS-1:0] partner_view;
     longint request_cycle[$];
@@ -170,6 +171,7 @@ module tb_top;
       earliest = 0;
       stall_run = 0;
       ready_seen = 1'b0;
+      ready_logged = 1'b0;
       request_seen = '0;
       partner_view = '0;
       rx_tvalid[p] = 1'b0;
@@ -214,6 +216,14 @@ module tb_top;
           end else begin
             stall_run = 0;
           end
+        end
+
+        // Ready changes, so a test can place a write against a beat held in the port
+        if (!rst_n) begin
+          ready_logged = 1'b0;
+        end else if (rx_tready[p] !== ready_logged) begin
+          ready_logged = rx_tready[p];
+          log_line($sformatf("rxready %0d %0d %0d", cycle, p, rx_tready[p]));
         end
 
         // Beat accepted
