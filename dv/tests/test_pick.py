@@ -1,0 +1,346 @@
+# When a busy egress port picks its next frame: lossless latency, class order, pause,
+# port disable and reset against the pick
+
+import pytest
+
+import frames
+import kf_regmap as rm
+import kftm_sim as sim
+from test_reset import check_first_access
+from test_targets import (CTRL, LATENCY_LIMIT, MAX_EGRESS_BYTES, figure, goose_like,
+                          line_cycles, sent_frames)
+from kf_model import TmModel
+
+PORT = 1
+BULK = 0
+LOSSLESS_SOURCE = 2
+SIZE = 1524
+BEAT_BYTES = 4
+# A port takes its next frame only once the frame in progress has at most this many bytes
+# left to hand to the MAC
+PICK_WINDOW_BYTES = 16
+# Egress MAC pace: tready always high, or one beat per line time at 1 Gb/s
+PACES = {"full": "on", "line": "line"}
+BEAT_CYCLES = {"full": 1.0, "line": BEAT_BYTES * 16 / 25}
+# Cycles from A's first beat out to its last
+A_SPAN = {"full": SIZE // BEAT_BYTES - 1, "line": line_cycles(SIZE - 24) - 2}
+
+
+def busy_limit(pace):
+    """40 cycles plus one maximum-size egress frame at the MAC's pace."""
+    beats = -(-MAX_EGRESS_BYTES // BEAT_BYTES)
+    if pace == "full":
+        return LATENCY_LIMIT + beats
+    return LATENCY_LIMIT + line_cycles(MAX_EGRESS_BYTES)
+
+
+def earliest_pick(a_last, pace):
+    """The first cycle in which the port may pick the frame after A: A has at most the
+    window left once the beat PICK_WINDOW_BYTES before its end is taken, and a pick there
+    is seen from the cycle after."""
+    beats = PICK_WINDOW_BYTES // BEAT_BYTES
+    return a_last - int(beats * BEAT_CYCLES[pace] + 0.999) + 1
+
+
+def sv_like(size, port, index, tag):
+    return frames.plain(size, port, index, tag=tag, da=frames.SV_DA, ethertype=frames.ETYPE_SV)
+
+
+def start_busy(bench, pace, number, tag, hold_model=True):
+    """A is taken by the stopped port, B queued behind it, then the MAC starts pulling.
+    With hold_model the model sends A and then holds the port until the test releases it."""
+    first = frames.plain(SIZE, BULK, 2 * number, tag=tag)
+    second = frames.plain(SIZE, BULK, 2 * number + 1, tag=tag)
+    bench.stim.ready(PORT, "off")
+    bench.tx(BULK, first, 1 << PORT)
+    bench.sync()
+    bench.wait(50)
+    if hold_model:
+        bench.action(lambda model: model.hold(PORT, True))
+    bench.tx(BULK, second, 1 << PORT)
+    bench.sync()
+    bench.wait(20)
+    bench.stim.ready(PORT, PACES[pace])
+    bench.stim.rxbeat(PORT, 1)
+    return first, second
+
+
+def release_model(bench):
+    return bench.action(lambda model: model.hold(PORT, False))
+
+
+def setup(bench):
+    for port in (BULK, LOSSLESS_SOURCE):
+        bench.pace(port, "full")
+    bench.wait(400)
+
+
+# Lossless latency with the arrival swept over the end of A
+
+SWEEP_CHUNKS = 2
+
+
+def sweep_delays(pace):
+    """Cycles from A's first beat out to the start of the GOOSE frame, so that its last
+    beat lands from 90 cycles before A's end to a few cycles after it."""
+    end = A_SPAN[pace] - 16
+    return range(end - 90, end + 6)
+
+
+@pytest.mark.parametrize("chunk", range(SWEEP_CHUNKS))
+@pytest.mark.parametrize("pace", PACES)
+def test_lossless_behind_one_frame(bench, pace, chunk):
+    """Port 1 sends best-effort A with B queued. A GOOSE frame for port 1 ends at a point
+    swept over the end of A. It must leave within 40 cycles plus one maximum-size frame at
+    the MAC's pace, and once it was in 40 cycles before the port could pick after A, it must
+    leave ahead of B."""
+    setup(bench)
+    rounds = []
+    for number, delay in enumerate(sweep_delays(pace)[chunk::SWEEP_CHUNKS]):
+        first, second = start_busy(bench, pace, number, 0xB00 + chunk, hold_model=False)
+        bench.wait(delay)
+        index = len(bench.stim.frames[LOSSLESS_SOURCE])
+        goose = goose_like(64, LOSSLESS_SOURCE, number, 0xB10 + chunk)
+        bench.tx(LOSSLESS_SOURCE, goose, 1 << PORT)
+        rounds.append((delay, number, first, second, index, goose))
+        bench.sync()
+        bench.drain(100)
+    bench.settle()
+    bench.run()
+
+    log = bench.log
+    limit = busy_limit(pace)
+    departure = {rx.data: rx for rx in sent_frames(log, PORT)}
+    worst = (-1, None)
+    ordered = 0
+    for delay, number, first, second, index, goose in rounds:
+        arrival = log.completed(LOSSLESS_SOURCE, index)
+        queued = log.completed(BULK, 2 * number + 1)
+        if arrival is None or any(data not in departure for data in (first, second, goose)):
+            bench.problems.append(f"delay {delay}: a frame was not delivered")
+            continue
+        a_out, b_out, g_out = departure[first], departure[second], departure[goose]
+        if not a_out.first <= arrival.last or queued.last >= arrival.last:
+            bench.problems.append(f"delay {delay}: A not started or B not queued when the "
+                                  f"GOOSE was in")
+        latency = g_out.first - arrival.last
+        if latency > worst[0]:
+            worst = (latency, arrival.last - a_out.last)
+        if latency > limit:
+            bench.problems.append(f"delay {delay}: GOOSE in at {arrival.last}, A out "
+                                  f"{a_out.first} to {a_out.last}, B out {b_out.first}, GOOSE "
+                                  f"out {g_out.first}: {latency} cycles, limit {limit}")
+        if arrival.last + LATENCY_LIMIT < earliest_pick(a_out.last, pace):
+            ordered += 1
+            if g_out.first > b_out.first:
+                bench.problems.append(f"delay {delay}: GOOSE in at {arrival.last}, "
+                                      f"{a_out.last - arrival.last} cycles before A's end, "
+                                      f"left after B")
+    if ordered < 10:
+        bench.problems.append(f"only {ordered} rounds had the GOOSE in well before the pick")
+    figure(f"pick_{pace}{chunk}_wait_max", worst[0], "cycles")
+    figure(f"pick_{pace}{chunk}_wait_max_before_a_end", worst[1], "cycles")
+    figure(f"pick_{pace}_limit", limit, "cycles")
+    bench.finish()
+
+
+# Two lossless classes queued well before A's end
+
+@pytest.mark.parametrize("pace", PACES)
+def test_two_lossless_classes_then_b(bench, pace):
+    """SV (class 5) and then GOOSE (class 6) for port 1 arrive early in A. The port must
+    send GOOSE, then SV, then B."""
+    setup(bench)
+    rounds = []
+    for number, gap in enumerate((0, 7, 30)):
+        first, second = start_busy(bench, pace, number, 0xB20)
+        bench.wait(10)
+        sv_index = len(bench.stim.frames[LOSSLESS_SOURCE])
+        bench.tx(LOSSLESS_SOURCE, sv_like(100 + 20 * number, LOSSLESS_SOURCE, number, 0xB21),
+                 1 << PORT)
+        bench.wait(gap)
+        bench.tx(LOSSLESS_SOURCE, goose_like(80 + 20 * number, LOSSLESS_SOURCE, number, 0xB22),
+                 1 << PORT)
+        bench.sync()
+        release_model(bench)
+        rounds.append((number, first, sv_index))
+        bench.drain(100)
+    bench.settle()
+    bench.run()
+
+    log = bench.log
+    out = {rx.data: rx for rx in sent_frames(log, PORT)}
+    for number, first, sv_index in rounds:
+        if first not in out:
+            continue
+        for index in (sv_index, sv_index + 1):
+            arrival = log.completed(LOSSLESS_SOURCE, index)
+            if arrival is None or arrival.last + 100 > out[first].last:
+                bench.problems.append(f"round {number}: lossless frame {index} in less than "
+                                      f"100 cycles before A's end")
+    order = [record.cls for record in bench.model.expected_records()[PORT]]
+    if order != [0, 6, 5, 0] * len(rounds):
+        bench.problems.append(f"model order of classes {order}")
+    bench.finish(strict_ports=(PORT,))
+
+
+# Pause rising before the lossless frame can be picked
+
+def pause_delays(pace):
+    """Cycles from A's first beat out to the pause, from 60 line beats before A's end to
+    just before the earliest pick."""
+    window = int(PICK_WINDOW_BYTES // BEAT_BYTES * BEAT_CYCLES[pace] + 0.999)
+    step = 2 if pace == "full" else 5
+    return range(A_SPAN[pace] - int(60 * BEAT_CYCLES[pace]), A_SPAN[pace] - window - 6, step)
+
+
+@pytest.mark.parametrize("pace", PACES)
+def test_pause_meets_pick(bench, pace):
+    """GOOSE for port 1 is queued behind A with B. Priority 6 is paused before the port can
+    pick after A. B must go on, and GOOSE must not start until the pause falls."""
+    setup(bench)
+    rounds = []
+    for number, delay in enumerate(pause_delays(pace)):
+        first, second = start_busy(bench, pace, number, 0xB30)
+        goose = goose_like(64, LOSSLESS_SOURCE, number, 0xB31)
+        bench.tx(LOSSLESS_SOURCE, goose, 1 << PORT)
+        bench.wait(delay)
+        rise = bench.pause(PORT, 1 << 6)
+        release_model(bench)
+        bench.wait(A_SPAN[pace] - delay + 100)
+        fall = bench.pause(PORT, 0)
+        bench.sync()
+        bench.drain(100)
+        rounds.append((delay, first, second, goose, rise, fall))
+    bench.settle()
+    bench.run()
+
+    log = bench.log
+    out = {rx.data: rx for rx in sent_frames(log, PORT)}
+    states = [(cycle, mask) for cycle, port, mask in log.pause_state if port == PORT]
+    for delay, first, second, goose, rise, fall in rounds:
+        if any(data not in out for data in (first, second, goose)):
+            bench.problems.append(f"delay {delay}: a frame was not delivered")
+            continue
+        risen = [cycle for cycle, mask in states if mask and cycle >= bench.cycle_of(rise)]
+        fallen = [cycle for cycle, mask in states if not mask and cycle >= bench.cycle_of(fall)]
+        if not risen or not fallen:
+            bench.problems.append(f"delay {delay}: pause state not logged")
+            continue
+        a_out, b_out, g_out = out[first], out[second], out[goose]
+        if risen[0] > earliest_pick(a_out.last, pace) - 1:
+            bench.problems.append(f"delay {delay}: pause rose at {risen[0]}, not before the "
+                                  f"pick after A ending at {a_out.last}")
+        if fallen[0] < b_out.first:
+            bench.problems.append(f"delay {delay}: pause fell at {fallen[0]} before B started")
+        if g_out.first < fallen[0]:
+            bench.problems.append(f"delay {delay}: GOOSE started at {g_out.first} while paused "
+                                  f"from {risen[0]} to {fallen[0]}, {a_out.last - risen[0]} "
+                                  f"cycles before A's end")
+    bench.finish(strict_ports=(PORT,))
+
+
+# TX_EN cleared while A is sent
+
+@pytest.mark.parametrize("pace", PACES)
+def test_disable_meets_pick(bench, pace):
+    """PORT_CTRL of port 1 clears TX_EN while A is sent with B and GOOSE queued. A finishes,
+    B and GOOSE are flushed and counted in TX_FLUSH, and the port sends again once TX_EN is
+    set."""
+    setup(bench)
+    rounds = []
+    for number, share in enumerate((0.1, 0.5, 0.8)):
+        first, second = start_busy(bench, pace, number, 0xB40)
+        bench.tx(LOSSLESS_SOURCE, goose_like(64, LOSSLESS_SOURCE, number, 0xB41), 1 << PORT)
+        bench.wait(int(A_SPAN[pace] * share))
+        bench.port_cfg(PORT, rm.PORT_CTRL, CTRL & ~rm.TX_EN)
+        write = len(bench.apb) - 1
+        release_model(bench)
+        bench.sync()
+        bench.drain(200)
+        bench.rd(rm.stat_reg(PORT, "TX_FLUSH"))
+        bench.port_cfg(PORT, rm.PORT_CTRL, CTRL)
+        after = frames.plain(200, BULK, 1000 + number, tag=0xB42)
+        bench.tx(BULK, after, 1 << PORT)
+        bench.sync()
+        bench.drain(100)
+        rounds.append((share, first, after, write))
+    bench.settle()
+    bench.run()
+
+    log = bench.log
+    out = {rx.data: rx for rx in sent_frames(log, PORT)}
+    for share, first, after, write in rounds:
+        landed = log.apb[write].cycle
+        if first not in out or out[first].last <= landed:
+            bench.problems.append(f"share {share}: A not being sent when TX_EN was cleared at "
+                                  f"{landed}")
+        elif earliest_pick(out[first].last, pace) <= landed + 2:
+            bench.problems.append(f"share {share}: the write at {landed} came too close to the "
+                                  f"pick after A")
+    if bench.model.counters[PORT]["TX_FLUSH"] != 2 * len(rounds):
+        bench.problems.append(f"model flushes {bench.model.counters[PORT]['TX_FLUSH']}")
+    bench.finish(strict_ports=(PORT,))
+
+
+# Reset while A is sent
+
+RESET_CYCLES = 5
+
+
+@pytest.mark.parametrize("pace", PACES)
+def test_reset_meets_pick(pace):
+    """Reset while port 1 sends A, with B and GOOSE queued. After the reset the port's
+    first beat is the abort beat, nothing queued before the reset leaves, and a PORT_CTRL
+    write to port 1 in the first cycle after the reset applies to the frames that follow."""
+    stim = sim.Stim()
+    for port in (BULK, LOSSLESS_SOURCE):
+        stim.pace(port, "full")
+    stim.wait(400)
+    first = frames.plain(SIZE, BULK, 0, tag=0xB50)
+    second = frames.plain(SIZE, BULK, 1, tag=0xB50)
+    goose = goose_like(64, LOSSLESS_SOURCE, 0, 0xB51)
+    stim.ready(PORT, "off")
+    stim.tx(BULK, first, 1 << PORT)
+    stim.sync()
+    stim.wait(50)
+    stim.tx(BULK, second, 1 << PORT)
+    stim.tx(LOSSLESS_SOURCE, goose, 1 << PORT)
+    stim.sync()
+    stim.wait(20)
+    stim.ready(PORT, PACES[pace])
+    stim.rxbeat(PORT, 200)
+    tagging = CTRL | rm.VLAN_TAG << rm.VLAN_SHIFT
+    stim.apb_first(rm.port_reg(PORT, rm.PORT_CTRL), tagging)
+    stim.reset(RESET_CYCLES)
+    stim.wait(600)
+    later = [frames.plain(300, BULK, 2, tag=0xB52), goose_like(64, LOSSLESS_SOURCE, 1, 0xB53)]
+    stim.tx(BULK, later[0], 1 << PORT)
+    stim.tx(LOSSLESS_SOURCE, later[1], 1 << PORT)
+    stim.sync()
+    stim.drain(500)
+    stim.rd(rm.port_reg(PORT, rm.PORT_CTRL))
+    stim.rd(rm.stat_reg(PORT, "TX_FRAMES"))
+    stim.end()
+    log = sim.run(stim, f"pick_reset_{pace}", clean=False)
+
+    reset = log.resets[1]
+    model = TmModel()
+    model.apb_write(rm.port_reg(PORT, rm.PORT_CTRL), tagging)
+    sim.feed_model(model, sim.completed_frames(stim, log, model, (reset.last, 1 << 62)))
+
+    problems = sim.port_rule_problems(log)
+    problems += check_first_access(log, rm.port_reg(PORT, rm.PORT_CTRL), tagging)
+    problems += sim.check_aborts(log)
+    problems += sim.compare_egress(model, log, (reset.last, 1 << 62))
+    cut = [rx for rx in log.rx if rx.port == PORT and rx.first < reset.first < rx.last]
+    if len(cut) != 1 or not first.startswith(cut[0].data[:-4]) or cut[0].data[-4:] != bytes(4):
+        problems.append(f"port {PORT}: A not cut by the abort beat at the reset")
+    stale = [rx for rx in log.rx if rx.port == PORT and rx.first > reset.last
+             and any(rx.data[:12] == data[:12] for data in (first, second, goose))]
+    if stale:
+        problems.append(f"port {PORT}: {len(stale)} frames from before the reset sent after it")
+    reads = [record for record in log.reads() if record.cycle > reset.last]
+    if [record.data for record in reads] != [tagging, 2]:
+        problems.append(f"reads after the reset {[hex(record.data) for record in reads]}")
+    assert not problems, "\n".join(problems)
