@@ -120,6 +120,10 @@ When the parser cannot take a beat, that beat waits in a hold register, and
 beats wait, and neither is lost or overwritten. For example, with a beat in
 every cycle, a parser stall in cycle t makes ``tready`` low in cycles t + 1
 and t + 2.
+A beat that waits is parsed with the configuration of the cycle in which it
+was accepted. A ``PORT_CTRL`` write whose ``pready`` is high in the cycle a
+frame's first beat is accepted, or later, applies from the next frame, even
+when that beat still waits in the hold register.
 
 Parsing
 ~~~~~~~

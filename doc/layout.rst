@@ -180,17 +180,43 @@ before. The settings that matter for layout are these:
 Constraints
 -----------
 
-Layout uses ``syn/constraint.sdc`` unchanged: ``core_clk`` at 12.5 ns, a
-separate minimum and maximum delay on every port other than the clock, and
-0.25 ns of clock uncertainty, which we keep after clock tree synthesis as a
-margin. The port budgets give 3.75 ns of the period to the logic outside
-each port and assume a flop behind it. At the block boundary this is what
-the MACs and the APB master provide. At a unit boundary it is only a budget
-that the neighbouring unit must keep as well. A unit that meets timing here
-shows that its own logic fits in what is left of the period. A path through
-two units whose sum exceeds the period, or a combinational path from one
-unit's input to its output that meets the budget here but leaves none for
-its neighbours, is not checked by ``make pnr``.
+Layout uses ``syn/constraint.sdc``: ``core_clk`` at 12.5 ns, a separate
+minimum and maximum delay on every port other than the clock, and 0.25 ns of
+clock uncertainty, which we keep after clock tree synthesis as a margin. The
+port budgets give 3.75 ns of the period to the logic outside each port and
+assume a flop behind it. At the block boundary this is what the MACs and the
+APB master provide. At a unit boundary it is only a budget that the
+neighbouring unit must keep as well. A unit that meets timing here shows that
+its own logic fits in what is left of the period. A path through two units
+whose sum exceeds the period, or a combinational path from one unit's input
+to its output that meets the budget here but leaves none for its neighbours,
+is not checked by ``make pnr``.
+
+The port delays are given against ``port_clk``, a virtual clock with the
+period of ``core_clk``. At the top level the flops on the other side of a
+unit's ports hang off the same clock tree as the unit's own, so timing the
+ports against an ideal edge while the unit's flops see the built tree was
+pessimistic for input hold and output setup and optimistic for input setup.
+After clock tree synthesis ``syn/repair.tcl``, in the first timing repair of
+the step, sets the source latency of ``port_clk`` to the mean insertion delay
+of the unit's own register clock pins at the fast corner, writes it to
+``pnr_clock_latency.txt`` beside the reports together with the slow corner's
+mean, and the SDC that the step writes carries it to the later steps. Before
+the clock tree the same figure is the ideal latency of ``core_clk`` and of
+``port_clk``, where it cancels, so timing up to placement is what it was. The
+SDC leaves it at zero unless ``KF_CLOCK_LATENCY`` is set, and ``make synth``
+does not set it.
+
+We take the fast corner's figure because it is the smaller one. A figure
+from the slow corner would time input hold at the fast corner against a
+launch later than a neighbouring flop would give. The price is that input
+setup at the slow corner stays optimistic by the difference of the two
+means, which the table below gives for each unit. The shift was checked by
+hand on ``kf_sched`` after clock tree synthesis: the path from
+``i_pause_state[1]`` to ``deficit_r[60]`` at the slow corner launches at
+0.23 ns (the port clock's latency) plus 3.75 ns of input delay and is
+captured at 12.5 ns plus 0.47 ns of built tree, and the output hold check of
+``o_deq_valid`` at the fast corner requires 0.23 + 0.25 + 0.20 ns.
 
 There is no timing exception. ``i_rst_n`` is timed like any other input;
 the false path in ``syn/synth.sh`` applies only to the synthesis timing

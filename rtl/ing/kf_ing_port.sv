@@ -78,6 +78,9 @@ module kf_ing_port
   logic                        rx_ready_r;
   logic                        init_done_r;
   cfg_t                        cfg_r;
+  cfg_t                        hold_cfg_r;
+  cfg_t                        hold_cfg_nxt;
+  cfg_t                        staged_cfg;
   logic                        beat_ready;
   logic                        staged_valid;
   rx_beat_t                    staged_beat;
@@ -124,9 +127,11 @@ module kf_ing_port
   always_comb begin
     staged_valid   = hold_valid_r || rx_valid_r;
     staged_beat    = hold_valid_r ? hold_beat_r : rx_beat_r;
+    staged_cfg     = hold_valid_r ? hold_cfg_r : cfg_r;
     staged_take    = staged_valid && beat_ready;
     hold_valid_nxt = (hold_valid_r && rx_valid_r) || (staged_valid && !beat_ready);
     hold_beat_nxt  = (hold_valid_r && !staged_take) ? hold_beat_r : rx_beat_r;
+    hold_cfg_nxt   = (hold_valid_r && !staged_take) ? hold_cfg_r : cfg_r;
     rx_valid_nxt   = rx_ready_r ? (i_tvalid && o_tready) : (rx_valid_r && !staged_take);
   end
 
@@ -145,7 +150,10 @@ module kf_ing_port
   end
 
   // Configuration changes only by register writes, so one more cycle on it
-  // keeps the beat and the settings it is parsed with in step.
+  // keeps the beat and the settings it is parsed with in step. A waiting beat
+  // keeps the settings of the cycle it was accepted in beside it, because a
+  // write may land while it waits. Only the fields the parser reads survive
+  // synthesis.
   always_ff @(posedge i_clk) begin
     if (rx_ready_r) begin
       rx_beat_r.data <= i_tdata;
@@ -153,9 +161,10 @@ module kf_ing_port
       rx_beat_r.last <= i_tlast;
       rx_beat_r.user <= i_tuser;
       rx_beat_r.dest <= port_mask_t'(i_tdest);
+      cfg_r          <= i_cfg;
     end
     hold_beat_r <= hold_beat_nxt;
-    cfg_r       <= i_cfg;
+    hold_cfg_r  <= hold_cfg_nxt;
   end
 
   kf_ing_parse #(
@@ -164,7 +173,7 @@ module kf_ing_port
   ) u_parse (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_cfg          (cfg_r),
+      .i_cfg          (staged_cfg),
       .i_init_done    (init_done_r),
       .i_tvalid       (staged_valid),
       .o_ready        (beat_ready),
@@ -268,11 +277,15 @@ module kf_ing_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (hold_valid_r && rx_valid_r && !beat_ready) |=> (rx_valid_r && $stable(
       rx_beat_r
+  ) && $stable(
+      cfg_r
   )));
   a_rx_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (staged_valid && !beat_ready) |=> (hold_valid_r && $stable(
       staged_beat
+  ) && $stable(
+      staged_cfg
   )));
 
   int     split_sum;
