@@ -126,6 +126,20 @@ For example, with the shared pool full, a start request in the cycle after a
 free credit of shared cells sees the freed room, while one in the same cycle
 may be refused.
 
+The pair counters in ``kf_admit_pfc`` take a free credit in the next cycle,
+but a charge only in the second cycle after its pool choice, because the
+charge waits in the grant flop first. So that the pause request never sees a
+credit without the charge of the same cycle, the XOFF update adds the charge
+in the grant flop to its own pair. One select picks that pair's count out of
+the 64 and compares it, plus one, against ``xoff`` and ``xon``, and the headroom
+test of that pair sees the charged headroom cell. A charge and a credit of
+cycle t thus reach ``o_pause_req`` together, today in t + 2. Without this, a
+pair that leaves XOFF by a credit in the cycle in which another pair on the
+same wire priority takes a headroom cell would drop the request for one
+cycle, and the MAC would send a resume and a new pause. The top level asserts (``a_pause_held``)
+that a request bit never falls while its own copy of the pair states, built
+from the counters and the charge in flight, has a mapped pair in XOFF.
+
 Register and counter timing
 ---------------------------
 

@@ -271,7 +271,11 @@ when it holds any headroom cell. It leaves XOFF only when its count is below
 ``o_pause_req[p][q] = OR over lossless classes c in XOFF on port p of PFC_MAP[p][c][q]``
 
 where ``PFC_MAP`` maps each class to the wire priorities that carry it on that
-port. Admission registers its settings before it uses them, so a write of
+port. A cell counts in its pair from its allocation until its frame is freed.
+The request follows every pair of a port with the same delay, so a bit of
+``o_pause_req`` never falls while a pair mapped to it is in XOFF. This holds
+also when one pair leaves XOFF in the cycle in which another pair on the same
+wire priority enters it. Admission registers its settings before it uses them, so a write of
 ``XOFF``, ``XON``, ``LOSSLESS``, ``PAUSE_EN`` or ``PFC_MAP`` whose ``pready``
 is high in cycle w reaches ``o_pause_req`` in cycle w + 3. For example, the
 request of a port is zero from cycle w + 3 of the write that clears its

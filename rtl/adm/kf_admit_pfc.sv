@@ -4,7 +4,8 @@
 // the headroom cells among them. A pair enters XOFF above the XOFF level or
 // with any headroom cell, and leaves it below the XON level with no headroom
 // cell. The pause request of a port is the OR of the wire priorities mapped
-// from its lossless classes in XOFF.
+// from its lossless classes in XOFF, taken from one pair state in which
+// charges and credits of a cycle arrive together.
 
 // The size parameters shadow the package defaults so reduced builds can set them
 /* verilator lint_off VARHIDDEN */
@@ -59,6 +60,17 @@ module kf_admit_pfc
   step_t     [PAIR_PORTS-1:0][NUM_CLASSES-1:0] used_step;
   step_t     [PAIR_PORTS-1:0][NUM_CLASSES-1:0] head_step;
 
+  // Pair of the charge in flight
+  logic      [PAIR_PORTS-1:0][NUM_CLASSES-1:0] charged;
+  pool_cnt_t                                   charged_used;
+  logic                                        charged_over;
+  logic                                        charged_low;
+
+  // Pair levels with that charge
+  logic      [PAIR_PORTS-1:0][NUM_CLASSES-1:0] pair_over;
+  logic      [PAIR_PORTS-1:0][NUM_CLASSES-1:0] pair_low;
+  logic      [PAIR_PORTS-1:0][NUM_CLASSES-1:0] pair_held;
+
   assign credit_cells = SUM_W'(i_credit.split.guar) + SUM_W'(i_credit.split.shared) +
       SUM_W'(i_credit.split.head);
 
@@ -69,7 +81,7 @@ module kf_admit_pfc
         used_step[p][c] = '0;
         head_step[p][c] = '0;
 
-        if (i_charge_valid && (int'(i_charge_port) == p) && (int'(i_charge_class) == c)) begin
+        if (charged[p][c]) begin
           used_step[p][c] = SUM_W'(1);
           head_step[p][c] = SUM_W'(i_charge_head);
         end
@@ -96,15 +108,33 @@ module kf_admit_pfc
     end
   end
 
+  // A charge reaches the pair counters one cycle later than a credit of the
+  // same cycle, so the XOFF state adds the charge in flight. Without it a pair
+  // leaving XOFF by a credit could drop the request for one cycle before
+  // another pair on the same wire priority enters by a charge.
+  always_comb begin
+    charged_used = '0;
+    for (int p = 0; p < PAIR_PORTS; p++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        charged[p][c] = i_charge_valid && (int'(i_charge_port) == p) && (int'(i_charge_class) == c);
+        charged_used = charged_used | (charged[p][c] ? pair_used_r[p][c] : '0);
+      end
+    end
+    charged_over = charged_used >= i_cfg.xoff;
+    charged_low  = ((POOL_W + 1)'(charged_used) + 1'b1) < (POOL_W + 1)'(i_cfg.xon);
+  end
+
   // XOFF state per pair
   always_comb begin
     for (int p = 0; p < PAIR_PORTS; p++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
+        pair_over[p][c] = charged[p][c] ? charged_over : (pair_used_r[p][c] > i_cfg.xoff);
+        pair_low[p][c]  = charged[p][c] ? charged_low : (pair_used_r[p][c] < i_cfg.xon);
+        pair_held[p][c] = (pair_head_r[p][c] != '0) || (charged[p][c] && i_charge_head);
         if (xoff_r[p][c]) begin
-          xoff_nxt[p][c] = !((pair_used_r[p][c] < i_cfg.xon) && (pair_head_r[p][c] == '0));
+          xoff_nxt[p][c] = !(pair_low[p][c] && !pair_held[p][c]);
         end else begin
-          xoff_nxt[p][c] = i_cfg.lossless[c] &&
-              ((pair_used_r[p][c] > i_cfg.xoff) || (pair_head_r[p][c] != '0));
+          xoff_nxt[p][c] = i_cfg.lossless[c] && (pair_over[p][c] || pair_held[p][c]);
         end
       end
     end

@@ -483,6 +483,63 @@ module kf_tm_top
          !$past(cfg.port[p].pause_en, 2)) |-> (o_pause_req[p] == '0));
     end
   end
+
+  // Pause request against the XOFF state of the pairs. A cell counts toward
+  // its pair from its pool choice, so the check adds the charge that is still
+  // on its way to the pair counters. It keeps its own XOFF state, after the
+  // events of the cycle before, and the settings as admission registers them.
+  localparam int CHECK_PAIR_PORTS = (NUM_EDGE < NUM_PORTS) ? NUM_EDGE : NUM_PORTS;
+
+  // Only the pause settings are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  cfg_t                                         check_cfg_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CHECK_PAIR_PORTS-1:0][NUM_CLASSES-1:0] check_xoff;
+  logic [CHECK_PAIR_PORTS-1:0][NUM_CLASSES-1:0] check_xoff_r;
+  logic [CHECK_PAIR_PORTS-1:0][  NUM_PRIOS-1:0] check_hold;
+
+  always_comb begin
+    check_hold = '0;
+    for (int p = 0; p < CHECK_PAIR_PORTS; p++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        int used;
+        int head;
+        used = int'(u_admit.u_pfc.pair_used_r[p][c]);
+        head = int'(u_admit.u_pfc.pair_head_r[p][c]);
+        if (u_admit.u_pfc.i_charge_valid && (int'(u_admit.u_pfc.i_charge_port) == p) &&
+            (int'(u_admit.u_pfc.i_charge_class) == c)) begin
+          used += 1;
+          head += int'(u_admit.u_pfc.i_charge_head);
+        end
+        if (check_xoff_r[p][c]) begin
+          check_xoff[p][c] = (used >= int'(check_cfg_r.xon)) || (head != 0);
+        end else begin
+          check_xoff[p][c] = check_cfg_r.lossless[c] &&
+              ((used > int'(check_cfg_r.xoff)) || (head != 0));
+        end
+        if (check_xoff[p][c] && check_cfg_r.lossless[c] && check_cfg_r.port[p].pause_en) begin
+          check_hold[p] |= check_cfg_r.port[p].pfc_map[c];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    check_cfg_r <= cfg;
+    if (!i_rst_n) begin
+      check_xoff_r <= '0;
+    end else begin
+      check_xoff_r <= check_xoff;
+    end
+  end
+
+  for (genvar p = 0; p < CHECK_PAIR_PORTS; p++) begin : g_pause_hold
+    for (genvar q = 0; q < NUM_PRIOS; q++) begin : g_prio
+      a_pause_held :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (o_pause_req[p][q] && check_hold[p][q]) |=> o_pause_req[p][q]);
+    end
+  end
 `endif
 
 endmodule

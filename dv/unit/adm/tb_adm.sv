@@ -475,36 +475,43 @@ module tb_adm;
     end
   endfunction
 
-  // o_pause_req and o_evt_pause of cycle `now` against the recent pair states
+  // o_pause_req and o_evt_pause of cycle `now` against the recent pair states.
+  // The request may trail the pair states by up to PAUSE_LAG cycles, but it
+  // follows all pairs of a port with one delay. So a wire priority that every
+  // state of the window holds through some pair, even a different pair in
+  // different states, must be requested.
   function automatic void pause_check(input int now);
     logic [NUM_PRIOS-1:0] must;
     logic [NUM_PRIOS-1:0] may;
+    logic [NUM_PRIOS-1:0] held;
+    logic [NUM_PRIOS-1:0] map_all[NUM_CLASSES];
+    logic [NUM_PRIOS-1:0] map_any[NUM_CLASSES];
     bit entry_seen;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      // each pair may trail by its own number of cycles
-      must = '0;
-      may  = '0;
+      may = '0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        bit always_on;
         bit ever_on;
-        logic [NUM_PRIOS-1:0] map_all;
-        logic [NUM_PRIOS-1:0] map_any;
-        always_on = 1'b1;
         ever_on = 1'b0;
-        map_all = '1;
-        map_any = '0;
+        map_all[c] = '1;
+        map_any[c] = '0;
         for (int h = 0; h <= PAUSE_LAG; h++) begin
-          always_on &= hist_must[h][p][c];
           ever_on |= hist_may[h][p][c];
         end
         for (int h = 0; h <= CFG_LAG; h++) begin
           bit mapped;
           mapped = cfg_hist[h].lossless[c] && cfg_hist[h].port[p].pause_en;
-          map_all &= mapped ? cfg_hist[h].port[p].pfc_map[c] : '0;
-          map_any |= mapped ? cfg_hist[h].port[p].pfc_map[c] : '0;
+          map_all[c] &= mapped ? cfg_hist[h].port[p].pfc_map[c] : '0;
+          map_any[c] |= mapped ? cfg_hist[h].port[p].pfc_map[c] : '0;
         end
-        if (always_on) must |= map_all;
-        if (ever_on) may |= map_any;
+        if (ever_on) may |= map_any[c];
+      end
+      must = '1;
+      for (int h = 0; h <= PAUSE_LAG; h++) begin
+        held = '0;
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          if (hist_must[h][p][c]) held |= map_all[c];
+        end
+        must &= held;
       end
       if (((must & ~pause_req[p]) != '0) || ((pause_req[p] & ~may) != '0)) begin
         fail($sformatf("o_pause_req[%0d] = %b, pair states give must %b may %b", p, pause_req[p],
@@ -1213,6 +1220,14 @@ module tb_adm;
       begin_cycle();
       end_cycle();
     end
+    unqueue(id);
+    begin_cycle();
+    drive_credit(id);
+    end_cycle();
+  endtask
+
+  // Keep a frame out of the agents, so the test frees it
+  function automatic void unqueue(input int id);
     foreach (free_q[i]) begin
       if (free_q[i] == id) begin
         free_q.delete(i);
@@ -1232,10 +1247,7 @@ module tb_adm;
         break;
       end
     end
-    begin_cycle();
-    drive_credit(id);
-    end_cycle();
-  endtask
+  endfunction
 
   // A start request from a port that then sends nothing more, as a probe of
   // the threshold
@@ -1862,6 +1874,109 @@ module tb_adm;
     end_test();
   endtask
 
+  // Two classes of one port on one wire priority hand XOFF over. Pair (3, 5)
+  // leaves XOFF by the credit of its only frame while pair (3, 6) enters by a
+  // headroom cell, or by a shared cell above XOFF, whose pool choice comes
+  // `offset` cycles after that credit. The request must not fall unless the
+  // model has a cycle with both pairs out of XOFF.
+  task automatic handover_case(input bit by_count, input int offset);
+    localparam int PORT = 3;
+    localparam int PRIO = 4;
+    cfg_t value;
+    int z, a, b, b2;
+    int credit_at, choice_at;
+    int model_falls, design_falls;
+    bit model_on, model_was_on;
+    logic design_was_on;
+    string kind;
+    string trace;
+    value = cfg_reset_value();
+    value.guar_size[0] = 0;
+    value.head_size = 8;
+    value.head_pair = 4;
+    value.port[PORT].pause_en = 1'b1;
+    value.port[PORT].pfc_map[5] = NUM_PRIOS'(1) << PRIO;
+    value.port[PORT].pfc_map[6] = NUM_PRIOS'(1) << PRIO;
+    if (by_count) begin
+      value.shared_size = 64;
+      value.xoff = 2;
+      value.xon = 1;
+    end else begin
+      value.shared_size = 4;
+      value.xoff = 10;
+      value.xon = 3;
+    end
+    kind = "headroom";
+    if (by_count) kind = "count";
+    restart(value);
+    evt_pulses[PORT] = 0;
+    z = 0;
+    b = 0;
+
+    // (3, 5) in XOFF, (3, 6) one cell short of it
+    if (by_count) begin
+      frame(a, PORT, 5, 10'h001, 3);
+      expect_pools(a, "SSS");
+      frame(b, PORT, 6, 10'h001, 2);
+      expect_pools(b, "SS");
+    end else begin
+      frame(z, 0, 0, 10'h002, 4);
+      expect_pools(z, "SSSS");
+      frame(a, PORT, 5, 10'h001, 1);
+      expect_pools(a, "H");
+    end
+    expect_pause(PORT, NUM_PRIOS'(1) << PRIO);
+    unqueue(a);
+    idle(MIX_WINDOW + 1);
+
+    // handover, with the request and the model's port state traced
+    credit_at = (offset < 0) ? -offset : 0;
+    choice_at = credit_at + offset;
+    model_falls = 0;
+    design_falls = 0;
+    model_was_on = 1'b1;
+    design_was_on = pause_req[PORT][PRIO];
+    b2 = 0;
+    trace = "";
+    for (int k = 0; k < credit_at + choice_at + 2 * PAUSE_LAG + 4; k++) begin
+      begin_cycle();
+      if (k == credit_at) drive_credit(a);
+      if (k == choice_at) b2 = raise_req(PORT, 6);
+      trace = {trace, $sformatf("%0d", pause_req[PORT][PRIO])};
+      if (design_was_on && !pause_req[PORT][PRIO]) design_falls++;
+      design_was_on = pause_req[PORT][PRIO];
+      end_cycle();
+      // model state one cycle behind the drives
+      model_on = hist_must[0][PORT][5] || hist_must[0][PORT][6];
+      if (model_was_on && !model_on) model_falls++;
+      model_was_on = model_on;
+    end
+    wait_frame(b2);
+    expect_pools(b2, by_count ? "S" : "H");
+    check(design_falls == model_falls, $sformatf(
+          "%s handover, choice at %0d: o_pause_req[%0d][%0d] %s fell %0d times, model %0d", kind,
+          offset, PORT, PRIO, trace, design_falls, model_falls));
+    check(evt_pulses[PORT] == 2, $sformatf("%0d pause events, expected 2", evt_pulses[PORT]));
+    $display("tb_adm: %s handover, choice at %0d: o_pause_req[%0d][%0d] %s, falls %0d", kind,
+             offset, PORT, PRIO, trace, design_falls);
+
+    credit_now(b2);
+    if (b != 0) credit_now(b);
+    if (z != 0) credit_now(z);
+    drain();
+  endtask
+
+  task automatic test_pause_handover();
+    start_test("pause_handover");
+    for (int by_count = 0; by_count < 2; by_count++) begin
+      for (int offset = -2; offset <= 2; offset++) begin
+        handover_case(by_count != 0, offset);
+      end
+    end
+    check_clean("after the pause handover");
+    end_test();
+  endtask
+
   // Pool sizes, ALPHA, HEAD_PAIR, XOFF and XON written between operations
   task automatic test_config_writes();
     cfg_t value;
@@ -2118,6 +2233,7 @@ module tb_adm;
     test_xoff_headroom();
     test_pfc_map();
     test_pause_enable_timing();
+    test_pause_handover();
     test_config_writes();
     test_config_timing();
     test_random("random_default", 20000, 5, 6, 8, 1'b0, 1'b0);
