@@ -129,14 +129,17 @@ may be refused.
 Register and counter timing
 ---------------------------
 
-``kf_regs`` answers every APB transfer from flops. In the first access cycle
-it decodes the address, checks a write for refused values, and registers the
-response and the write, which lands at the end of the cycle in which
-``pready`` is high. The counters in ``kf_stats`` are too many to read through
-a multiplexer between two port budgets, so ``kf_stats`` registers the read
-and the statistics window (0x800 to 0xFFF) takes one more wait state. The
-table gives the timing at the ports of ``kf_stats``, which its unit testbench
-holds the RTL to.
+``kf_regs`` answers every APB transfer from flops. It registers the address,
+``pwrite``, ``pwdata`` and ``pstrb`` in the setup phase, so no APB input
+other than ``psel`` and ``penable`` reaches the decode. In the first access
+cycle it decodes the registered address, checks a write for refused values,
+and registers the response and the write, which lands at the end of the cycle
+in which ``pready`` is high. The counter address and read strobe that
+``kf_stats`` sees come from these flops as well. The counters in
+``kf_stats`` are too many to read through a multiplexer between two port
+budgets, so ``kf_stats`` registers the read and the statistics window (0x800
+to 0xFFF) takes one more wait state. The table gives the timing at the ports
+of ``kf_stats``, which its unit testbench holds the RTL to.
 
 .. list-table::
    :header-rows: 1

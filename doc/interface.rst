@@ -544,8 +544,10 @@ Registers are 32 bits wide at 4-byte aligned addresses. An APB transfer
 takes one wait state, so ``pready`` is low in the first cycle of the access
 phase and high in the second. A transfer to the statistics window (0x800 to
 0xFFF, mapped or not) takes two wait states, with ``pready`` high in the
-third cycle. A write takes effect at the end of the cycle in which ``pready``
-is high. ``pstrb`` selects the bytes written to RW
+third cycle. The block registers ``paddr``, ``pwrite``, ``pwdata`` and
+``pstrb`` in the setup phase, so they must be valid there, as APB4 requires,
+and held until ``pready``. A write takes effect at the end of the cycle in
+which ``pready`` is high. ``pstrb`` selects the bytes written to RW
 registers. A write to an RO register is ignored. An address not in the tables,
 or not 4-byte aligned, returns ``pslverr`` with read data 0. A write of a
 refused value returns ``pslverr`` and changes nothing. Bits outside the listed

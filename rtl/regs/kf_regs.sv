@@ -1,12 +1,12 @@
 // APB4 register block
 //
-// A transfer takes one wait state, two in the statistics window. In the first
-// access cycle we decode the address, check a write for refused values and
-// capture the read data, the error flag, pready and the write (strobe, address
-// and merged data) in flops. The write lands from those flops at the end of
-// the cycle in which pready is high. Port registers sit in kf_regs_port and
-// the counters in kf_stats, which answers from flops a cycle later, so the
-// statistics window waits one more cycle for its hit and read data.
+// A transfer takes one wait state, two in the statistics window. We register
+// the address, direction, write data and strobes in the setup phase, so the
+// first access cycle decodes from flops, checks a write for refused values and
+// captures the read data, the error flag, pready and the write in flops. The
+// write lands at the end of the cycle in which pready is high. Port registers
+// sit in kf_regs_port and the counters in kf_stats, which answers from flops a
+// cycle later, so the statistics window waits one more cycle for its answer.
 
 // The size parameter shadows the package default so reduced builds can set it
 /* verilator lint_off VARHIDDEN */
@@ -118,6 +118,13 @@ module kf_regs
   localparam int IRQ_PAUSE = 3;
   localparam int IRQ_W = 4;
 
+  // Transfer registered in the setup phase
+  logic                             setup;
+  logic      [APB_ADDR_W-1:0]       addr_r;
+  logic                             pwrite_r;
+  logic      [          31:0]       pwdata_r;
+  logic      [           3:0]       pstrb_r;
+
   // APB pipeline
   logic                             access_first;
   logic                             access_write;
@@ -136,13 +143,14 @@ module kf_regs
   logic                             write_global_nxt;
   logic      [ NUM_PORTS-1:0]       write_port_r;
   logic      [ NUM_PORTS-1:0]       write_port_nxt;
-  logic      [APB_ADDR_W-1:0]       write_addr_r;
   logic      [          31:0]       write_data_r;
   logic      [          31:0]       write_data_nxt;
   logic      [     IRQ_W-1:0]       irq_clear_r;
   logic      [     IRQ_W-1:0]       irq_clear_nxt;
   logic                             stats_clear_r;
   logic                             stats_clear_nxt;
+  logic                             stats_read_r;
+  logic                             stats_read_nxt;
 
   // Global settings. The port fields of this copy stay at zero, because the
   // port blocks hold the live ones.
@@ -217,23 +225,24 @@ module kf_regs
   endfunction
 
   // Access phase before pready
+  assign setup        = i_psel && !i_penable;
   assign access_first = i_psel && i_penable && !ready_r;
-  assign access_write = access_first && i_pwrite && !stats_wait_r;
-  assign aligned      = (i_paddr[1:0] == 2'b00);
+  assign access_write = access_first && pwrite_r && !stats_wait_r;
+  assign aligned      = (addr_r[1:0] == 2'b00);
 
   // The statistics window stays in the access phase for two cycles and
   // answers in the second, once kf_stats has registered its read.
   always_comb begin
-    stats_window   = i_paddr[APB_ADDR_W-1];
+    stats_window   = addr_r[APB_ADDR_W-1];
     stats_wait_nxt = access_first && stats_window && !stats_wait_r;
     respond        = access_first && (!stats_window || stats_wait_r);
   end
 
   // Global registers, read side
   always_comb begin
-    global_hit     = aligned && (i_paddr[APB_ADDR_W-1:APB_ADDR_W-2] == REGION_GLOBAL);
+    global_hit     = aligned && (addr_r[APB_ADDR_W-1:APB_ADDR_W-2] == REGION_GLOBAL);
     global_current = '0;
-    case (i_paddr)
+    case (addr_r)
       ADDR_ID: global_current = ID_VALUE;
       ADDR_VERSION: global_current = VERSION_VALUE;
       ADDR_RED_CTRL: global_current[1:0] = global_r.red_mode;
@@ -264,8 +273,8 @@ module kf_regs
       ADDR_XOFF: global_current[POOL_W-1:0] = global_r.xoff;
       ADDR_XON: global_current[POOL_W-1:0] = global_r.xon;
       default: begin
-        if (i_paddr[APB_ADDR_W-1:5] == ADDR_GUAR_SIZE[APB_ADDR_W-1:5]) begin
-          global_current[POOL_W-1:0] = global_r.guar_size[i_paddr[4:2]];
+        if (addr_r[APB_ADDR_W-1:5] == ADDR_GUAR_SIZE[APB_ADDR_W-1:5]) begin
+          global_current[POOL_W-1:0] = global_r.guar_size[addr_r[4:2]];
         end else begin
           global_hit = 1'b0;
         end
@@ -276,7 +285,7 @@ module kf_regs
   // Byte enables
   always_comb begin
     for (int b = 0; b < 4; b++) begin
-      byte_mask[8*b+:8] = {8{i_pstrb[b]}};
+      byte_mask[8*b+:8] = {8{pstrb_r[b]}};
     end
   end
 
@@ -292,11 +301,11 @@ module kf_regs
   endfunction
 
   always_comb begin
-    tick_merged = 24'(merge_word(32'(global_r.ddt_tick), i_pwdata, byte_mask));
-    forget_merged = 8'(merge_word(32'(global_r.ddt_forget), i_pwdata, byte_mask));
-    len_merged = LEN_W'(merge_word(32'(global_r.max_len), i_pwdata, byte_mask));
-    xoff_merged = POOL_W'(merge_word(32'(global_r.xoff), i_pwdata, byte_mask));
-    xon_merged = POOL_W'(merge_word(32'(global_r.xon), i_pwdata, byte_mask));
+    tick_merged = 24'(merge_word(32'(global_r.ddt_tick), pwdata_r, byte_mask));
+    forget_merged = 8'(merge_word(32'(global_r.ddt_forget), pwdata_r, byte_mask));
+    len_merged = LEN_W'(merge_word(32'(global_r.max_len), pwdata_r, byte_mask));
+    xoff_merged = POOL_W'(merge_word(32'(global_r.xoff), pwdata_r, byte_mask));
+    xon_merged = POOL_W'(merge_word(32'(global_r.xon), pwdata_r, byte_mask));
     tick_too_fast = aging_too_fast(tick_merged, global_r.ddt_forget);
     forget_too_fast = (forget_merged <= DDT_FORGET_MAX) &&
         aging_too_fast(global_r.ddt_tick, forget_merged);
@@ -304,16 +313,16 @@ module kf_regs
 
   always_comb begin
     global_refuse = 1'b0;
-    case (i_paddr)
+    case (addr_r)
       ADDR_RED_CTRL:
-      global_refuse = (2'(merge_word(32'(global_r.red_mode), i_pwdata, byte_mask)) == 2'd3);
+      global_refuse = (2'(merge_word(32'(global_r.red_mode), pwdata_r, byte_mask)) == 2'd3);
       ADDR_MAX_LEN:
       global_refuse = (len_merged < len_t'(MIN_LEN)) || (len_merged > len_t'(MAX_LEN_CEIL));
       ADDR_DDT_TICK: global_refuse = tick_too_fast;
       ADDR_DDT_FORGET:
       global_refuse = forget_too_fast || (forget_merged == '0) || (forget_merged > DDT_FORGET_MAX);
       ADDR_ALPHA:
-      global_refuse = (3'(merge_word(32'(global_r.alpha), i_pwdata, byte_mask)) == 3'd7);
+      global_refuse = (3'(merge_word(32'(global_r.alpha), pwdata_r, byte_mask)) == 3'd7);
       ADDR_XOFF: global_refuse = (xoff_merged < global_r.xon);
       ADDR_XON: global_refuse = (xon_merged == '0) || (xon_merged > global_r.xoff);
       default: ;
@@ -326,7 +335,7 @@ module kf_regs
     global_nxt.holdoff_load = 1'b0;
     irq_enable_nxt          = irq_enable_r;
     if (write_global_r) begin
-      case (write_addr_r)
+      case (addr_r)
         ADDR_RED_CTRL:    global_nxt.red_mode = red_mode_t'(write_data_r[1:0]);
         ADDR_IRQ_ENABLE:  irq_enable_nxt = write_data_r[IRQ_W-1:0];
         ADDR_GOOSE_TYPE: begin
@@ -360,8 +369,8 @@ module kf_regs
         ADDR_XOFF:        global_nxt.xoff = write_data_r[POOL_W-1:0];
         ADDR_XON:         global_nxt.xon = write_data_r[POOL_W-1:0];
         default: begin
-          if (write_addr_r[APB_ADDR_W-1:5] == ADDR_GUAR_SIZE[APB_ADDR_W-1:5]) begin
-            global_nxt.guar_size[write_addr_r[4:2]] = write_data_r[POOL_W-1:0];
+          if (addr_r[APB_ADDR_W-1:5] == ADDR_GUAR_SIZE[APB_ADDR_W-1:5]) begin
+            global_nxt.guar_size[addr_r[4:2]] = write_data_r[POOL_W-1:0];
           end
         end
       endcase
@@ -380,8 +389,8 @@ module kf_regs
   end
 
   // Port blocks
-  assign port_region = aligned && (i_paddr[APB_ADDR_W-1:APB_ADDR_W-2] == REGION_PORT);
-  assign port_sel    = i_paddr[6+:PORT_SEL_W];
+  assign port_region = aligned && (addr_r[APB_ADDR_W-1:APB_ADDR_W-2] == REGION_PORT);
+  assign port_sel    = addr_r[6+:PORT_SEL_W];
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     logic selected;
@@ -393,14 +402,14 @@ module kf_regs
     ) u_port (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
-        .i_offset      (i_paddr[5:0]),
-        .i_wdata       (i_pwdata),
-        .i_strb        (i_pstrb),
+        .i_offset      (addr_r[5:0]),
+        .i_wdata       (pwdata_r),
+        .i_strb        (pstrb_r),
         .o_hit         (port_hit[p]),
         .o_refuse      (port_refuse[p]),
         .o_rdata       (port_rdata[p]),
         .i_write       (write_port_r[p]),
-        .i_write_offset(write_addr_r[5:0]),
+        .i_write_offset(addr_r[5:0]),
         .i_write_data  (write_data_r),
         .i_pause_req   (i_pause_req[p]),
         .o_cfg         (port_cfg[p])
@@ -423,21 +432,24 @@ module kf_regs
   end
 
   // Statistics window
-  assign o_stats_addr = i_paddr;
-  assign o_stats_rd   = access_first && !i_pwrite && !stats_wait_r;
-  assign o_stats_clr  = stats_clear_r;
+  // The read strobe is raised from the setup phase, so it is high exactly in
+  // the first access cycle of a counter read and comes from a flop.
+  assign stats_read_nxt = setup && !i_pwrite && i_paddr[APB_ADDR_W-1];
+  assign o_stats_addr   = addr_r;
+  assign o_stats_rd     = stats_read_r;
+  assign o_stats_clr    = stats_clear_r;
 
   // Write, captured in the first access cycle. The addressed registers change
   // only through this write, so the data merged with their current value here
   // still holds when it lands a cycle later.
   always_comb begin
     access_current   = global_hit ? global_current : sel_port_rdata;
-    write_data_nxt   = (access_current & ~byte_mask) | (i_pwdata & byte_mask);
+    write_data_nxt   = (access_current & ~byte_mask) | (pwdata_r & byte_mask);
     write_global_nxt = access_write && global_hit && !global_refuse;
     stats_clear_nxt  = access_write && stats_window;
     irq_clear_nxt    = '0;
-    if (access_write && global_hit && (i_paddr == ADDR_IRQ_STATUS)) begin
-      irq_clear_nxt = i_pwdata[IRQ_W-1:0] & byte_mask[IRQ_W-1:0];
+    if (access_write && global_hit && (addr_r == ADDR_IRQ_STATUS)) begin
+      irq_clear_nxt = pwdata_r[IRQ_W-1:0] & byte_mask[IRQ_W-1:0];
     end
   end
 
@@ -447,16 +459,16 @@ module kf_regs
     error_nxt = 1'b0;
     if (global_hit) begin
       rdata_nxt = global_current;
-      error_nxt = i_pwrite && global_refuse;
+      error_nxt = pwrite_r && global_refuse;
     end else if (sel_port_hit) begin
       rdata_nxt = sel_port_rdata;
-      error_nxt = i_pwrite && sel_port_refuse;
+      error_nxt = pwrite_r && sel_port_refuse;
     end else if (stats_window && i_stats_hit) begin
       rdata_nxt = i_stats_rdata;
     end else begin
       error_nxt = 1'b1;
     end
-    if (i_pwrite) begin
+    if (pwrite_r) begin
       rdata_nxt = '0;
     end
   end
@@ -469,10 +481,10 @@ module kf_regs
       error_r        <= 1'b0;
       write_global_r <= 1'b0;
       write_port_r   <= '0;
-      write_addr_r   <= '0;
       write_data_r   <= '0;
       irq_clear_r    <= '0;
       stats_clear_r  <= 1'b0;
+      stats_read_r   <= 1'b0;
       global_r       <= reset_value();
       irq_enable_r   <= '0;
       irq_status_r   <= '0;
@@ -485,15 +497,30 @@ module kf_regs
       error_r        <= respond && error_nxt;
       write_global_r <= write_global_nxt;
       write_port_r   <= write_port_nxt;
-      write_addr_r   <= i_paddr;
       write_data_r   <= write_data_nxt;
       irq_clear_r    <= irq_clear_nxt;
       stats_clear_r  <= stats_clear_nxt;
+      stats_read_r   <= stats_read_nxt;
       global_r       <= global_nxt;
       irq_enable_r   <= irq_enable_nxt;
       irq_status_r   <= irq_status_nxt;
       init_done_r    <= i_init_done;
       irq_r          <= |(irq_status_nxt & irq_enable_nxt);
+    end
+  end
+
+  // Transfer, taken in the setup phase
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      addr_r   <= '0;
+      pwrite_r <= 1'b0;
+      pwdata_r <= '0;
+      pstrb_r  <= '0;
+    end else if (setup) begin
+      addr_r   <= i_paddr;
+      pwrite_r <= i_pwrite;
+      pwdata_r <= i_pwdata;
+      pstrb_r  <= i_pstrb;
     end
   end
 
@@ -528,6 +555,16 @@ module kf_regs
   ) && $stable(
       i_pstrb
   )));
+
+  // The transfer is taken in the setup phase
+  a_stable_after_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    setup |=> ((i_paddr == addr_r) && (i_pwrite == pwrite_r) && (i_pwdata == pwdata_r) &&
+      (i_pstrb == pstrb_r)));
+
+  a_stats_read_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_stats_rd == (access_first && !pwrite_r && stats_window && !stats_wait_r));
 
   a_one_wait_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
