@@ -74,9 +74,13 @@ Path of a frame
    its take register, and the ingress port sees its ready in the next cycle.
    A redundant frame from an interlink looks up the table from the take
    register and waits there until the table is ready, which holds every later
-   pick. From the take register every descriptor follows the same
+   best-effort pick. Its port holds the descriptor until the cycle after the
+   table took the lookup, so a lossless pick may take the place of a
+   best-effort frame that is still waiting, and that frame is picked again
+   later. From the take register every descriptor follows the same
    fixed-length pipe of ``DDT_LKP_LAT + 2`` cycles, so no frame overtakes
-   another. Admission decides per destination, then the table
+   another once it has left the take register. Admission decides per
+   destination, then the table
    is written with the destinations actually kept, the frame is appended to
    every kept queue in one cycle, its metadata is written, and its reference
    count is set to the number of destinations.

@@ -509,6 +509,10 @@ Order and meetings
    * - Two lossless frames ending in the same cycle
      - Served one per cycle through the pipeline, lossless before best
        effort
+   * - A lossless frame and a best-effort redundant frame that waits for its
+       duplicate discard lookup
+     - The lossless frame goes first, and the best-effort frame waits for a
+       later table slot
 
 Latency
 -------

@@ -11,7 +11,7 @@ import frames
 import kf_regmap as rm
 import kftm_sim as sim
 from conftest import Bench
-from test_targets import figure
+from test_targets import LATENCY_LIMIT, figure, goose_like, sent_frames
 
 MODES = ["prp", "hsr"]
 MODE_VALUE = {"prp": rm.MODE_PRP, "hsr": rm.MODE_HSR}
@@ -597,3 +597,49 @@ def test_expiry_boundary(aging, mode, setting):
     figure(f"ddt_boundary_expired_{mode}_{setting}", len(beyond), "pairs")
     figure(f"ddt_boundary_live_{mode}_{setting}", len(pairs) - len(beyond), "pairs")
     finish(bench)
+
+
+# A lossless frame ending while a best-effort copy waits for its table slot
+
+@pytest.mark.parametrize("mode", MODES)
+def test_lossless_passes_waiting_lookup(bench, mode):
+    # A best-effort copy on interlink A and a GOOSE frame on edge port 0 start together, the
+    # GOOSE frame 2 to 14 bytes longer, so its descriptor reaches the pipeline in the cycles
+    # in which the copy's lookup may still wait for a table slot. The GOOSE frame goes to idle
+    # port 5 within the latency limit. That it enters the pipeline ahead of the waiting copy
+    # is checked by the frame pipeline's assertions, not here.
+    tag = 0x780
+    bench.cfg(rm.RED_CTRL, MODE_VALUE[mode])
+    bench.cfg(rm.HOLDOFF, 0)
+    bench.pace_all("full")
+    bench.wait(400)
+    cases = []
+    for number in range(28):
+        size = 200 + 64 * (number % 4)
+        extra = 2 + 2 * (number // 4)
+        sa = source_mac(0x024B46780000 | number)
+        copy = copies(mode, sa, 0x5000 + number, size, number, tag)[0]
+        goose = goose_like(size + extra, 0, number, tag + 1)
+        bench.tx(INTERLINK_A, copy, 1 << 3)
+        index = len(bench.stim.frames[0])
+        bench.tx(0, goose, 1 << 5)
+        cases.append((index, goose))
+        bench.sync()
+        bench.drain(100)
+    bench.settle()
+    bench.run()
+
+    out = sent_frames(bench.log, 5)
+    latencies = []
+    for position, (index, goose) in enumerate(cases):
+        arrival = bench.log.completed(0, index)
+        if arrival is None or position >= len(out) or out[position].data != goose:
+            bench.problems.append(f"GOOSE {position} not delivered in order on port 5")
+            continue
+        latencies.append(out[position].first - arrival.last)
+    worst = max(latencies, default=-1)
+    if worst > LATENCY_LIMIT:
+        bench.problems.append(f"GOOSE latency up to {worst} cycles behind waiting lookups")
+    figure(f"ddt_lossless_beside_lookup_{mode}_max", worst, "cycles")
+    figure(f"ddt_lossless_beside_lookup_{mode}_min", min(latencies, default=-1), "cycles")
+    bench.finish()

@@ -1,9 +1,11 @@
 // End-of-frame descriptor merge.
 // We take at most one waiting descriptor per cycle into the frame pipeline,
 // lossless frames first and otherwise the oldest, with round robin between
-// descriptors that arrived in the same cycle. The pick is registered and the
-// port sees its ready in the next cycle, so no port input reaches a port
-// output in the same cycle.
+// descriptors that arrived in the same cycle. A port sees its ready from a
+// flop, in the cycle after the pick, or for a frame that looks up the table,
+// in the cycle after the table took the lookup. Until then the port holds the
+// descriptor, so a lossless pick can take the place of a best-effort frame
+// that is still waiting for the table.
 module kf_eof_merge
   import kf_tm_pkg::*;
 #(
@@ -17,6 +19,11 @@ module kf_eof_merge
     input red_mode_t i_mode,
     input logic      i_fin_ready,
     input logic      i_take_ready,
+    input logic      i_take_ready_lossless,
+
+    // Ports whose lookup waits in the take register, and those it leaves
+    input logic [NUM_PORTS-1:0] i_held,
+    input logic [NUM_PORTS-1:0] i_release,
 
     input  logic  [NUM_PORTS-1:0] i_desc_valid,
     output logic  [NUM_PORTS-1:0] o_desc_ready,
@@ -34,7 +41,8 @@ module kf_eof_merge
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [NUM_PORTS-1:0][NUM_PORTS-1:0] matrix_t;
 
-  logic    [NUM_PORTS-1:0]                grant_r;
+  logic    [NUM_PORTS-1:0]                ready_r;
+  logic    [NUM_PORTS-1:0]                ready_nxt;
   logic    [NUM_PORTS-1:0]                waiting_r;
   logic    [NUM_PORTS-1:0]                waiting_nxt;
   logic    [NUM_PORTS-1:0][NUM_PORTS-1:0] older_r;
@@ -45,12 +53,14 @@ module kf_eof_merge
   logic    [NUM_PORTS-1:0]                offered;
   logic    [NUM_PORTS-1:0]                arrive;
   logic    [NUM_PORTS-1:0]                lookup;
-  logic    [NUM_PORTS-1:0]                eligible;
   logic    [NUM_PORTS-1:0]                lossless;
-  logic    [NUM_PORTS-1:0]                eligible_lossless;
+  logic    [NUM_PORTS-1:0]                offered_lossless;
+  logic                                   any_lossless;
+  logic                                   take_allowed;
+  logic    [NUM_PORTS-1:0]                choice;
+  logic    [NUM_PORTS-1:0]                choice_any;
+  logic    [NUM_PORTS-1:0]                choice_lossless;
   logic    [NUM_PORTS-1:0]                grant;
-  logic    [NUM_PORTS-1:0]                grant_any;
-  logic    [NUM_PORTS-1:0]                grant_lossless;
   matrix_t                                beats;
   logic    [   DESC_W-1:0]                take_bits;
 
@@ -79,12 +89,13 @@ module kf_eof_merge
   end
 
   // Arrival order
-  // A descriptor picked in the last cycle is still offered while its port sees
-  // the ready, so it is masked. A descriptor that appears this cycle is
-  // younger than every one already waiting. The updated matrix is used at
-  // once, so a new arrival competes in its first cycle.
+  // A descriptor is still offered while its port sees the ready, and while
+  // its lookup waits in the take register, so it is masked then. A
+  // descriptor that appears this cycle is younger than every one already
+  // waiting. The updated matrix is used at once, so a new arrival competes in
+  // its first cycle.
   always_comb begin
-    offered = i_desc_valid & ~grant_r;
+    offered = i_desc_valid & ~ready_r & ~i_held;
     arrive  = offered & ~waiting_r;
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int j = 0; j < NUM_PORTS; j++) begin
@@ -101,16 +112,12 @@ module kf_eof_merge
     end
   end
 
-  // Eligibility
-  always_comb begin
-    eligible = offered & {NUM_PORTS{i_fin_ready && i_take_ready}};
-    eligible_lossless = eligible & lossless;
-  end
-
   // Oldest first, round robin on a tie
   // We pick among the lossless frames and among all frames side by side and
   // choose between the two picks at the end, and the tie order is kept as a
-  // matrix, so only the eligibility sits in front of the pick.
+  // matrix. The readies of the buffer manager and the take register apply to
+  // every port alike, so they only gate the chosen pick and never reach the
+  // descriptor select.
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int j = 0; j < NUM_PORTS; j++) begin
@@ -118,32 +125,37 @@ module kf_eof_merge
       end
     end
 
+    offered_lossless = offered & lossless;
     for (int i = 0; i < NUM_PORTS; i++) begin
-      grant_any[i]      = eligible[i];
-      grant_lossless[i] = eligible_lossless[i];
+      choice_any[i]      = offered[i];
+      choice_lossless[i] = offered_lossless[i];
       for (int j = 0; j < NUM_PORTS; j++) begin
-        if (eligible[j] && beats[j][i]) begin
-          grant_any[i] = 1'b0;
+        if (offered[j] && beats[j][i]) begin
+          choice_any[i] = 1'b0;
         end
-        if (eligible_lossless[j] && beats[j][i]) begin
-          grant_lossless[i] = 1'b0;
+        if (offered_lossless[j] && beats[j][i]) begin
+          choice_lossless[i] = 1'b0;
         end
       end
     end
-    grant = (eligible_lossless != '0) ? grant_lossless : grant_any;
+    any_lossless = (offered_lossless != '0);
+    choice       = any_lossless ? choice_lossless : choice_any;
+    take_allowed = i_fin_ready && (any_lossless ? i_take_ready_lossless : i_take_ready);
+    grant        = choice & {NUM_PORTS{take_allowed}};
   end
 
-  // Take, muxed by the one-hot grant
+  // Take, muxed by the one-hot choice
   always_comb begin
     take_bits     = '0;
     o_take_lookup = 1'b0;
     for (int i = 0; i < NUM_PORTS; i++) begin
-      take_bits     = take_bits | ({DESC_W{grant[i]}} & i_desc[i]);
-      o_take_lookup = o_take_lookup | (grant[i] && lookup[i]);
+      take_bits     = take_bits | ({DESC_W{choice[i]}} & i_desc[i]);
+      o_take_lookup = o_take_lookup | (choice[i] && lookup[i]);
     end
-    o_take_valid = |grant;
+    o_take_valid = (offered != '0) && take_allowed;
     o_take_desc  = desc_t'(take_bits);
     waiting_nxt  = offered & ~grant;
+    ready_nxt    = (grant & ~lookup) | i_release;
 
     ahead_nxt    = ahead_r;
     for (int i = 0; i < NUM_PORTS; i++) begin
@@ -155,26 +167,27 @@ module kf_eof_merge
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      grant_r   <= '0;
+      ready_r   <= '0;
       waiting_r <= '0;
       older_r   <= '0;
       ahead_r   <= tie_order(index_t'(NUM_PORTS - 1));
     end else begin
-      grant_r   <= grant;
+      ready_r   <= ready_nxt;
       waiting_r <= waiting_nxt;
       older_r   <= older_nxt;
       ahead_r   <= ahead_nxt;
     end
   end
 
-  assign o_desc_ready = grant_r;
+  assign o_desc_ready = ready_r;
 
 `ifndef SYNTHESIS
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
 
-  a_grant_when_eligible :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (eligible != '0) |-> o_take_valid);
+  a_grant_when_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ((offered != '0) && i_fin_ready && i_take_ready) |-> o_take_valid);
 
   a_grant_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant & ~offered) == '0);
@@ -182,8 +195,17 @@ module kf_eof_merge
   a_take_fin_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_take_valid |-> i_fin_ready);
 
+  // Only a lossless pick may take the place of a waiting lookup
   a_take_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_take_valid |-> i_take_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_take_valid |-> (i_take_ready || (i_take_ready_lossless && o_take_desc.lossless)));
+
+  a_lossless_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (o_take_valid && !o_take_desc.lossless) |-> ((offered & lossless) == '0));
+
+  a_release_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_release & ~i_held) == '0);
 
   // Exactly one of two ports goes first on a tie
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_tie_rows

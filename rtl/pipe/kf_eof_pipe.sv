@@ -88,6 +88,7 @@ module kf_eof_pipe
     desc_t      desc;
   } decide_t;
 
+  red_mode_t                    mode_r;
   logic                         pick_valid;
   logic                         pick_lookup;
   desc_t                        pick_desc;
@@ -96,7 +97,11 @@ module kf_eof_pipe
   stage_t                       take_r;
   stage_t                       take_nxt;
   logic                         take_ready;
+  logic                         take_ready_lossless;
   logic                         take_leave;
+  logic                         take_wait;
+  port_mask_t                   take_held;
+  port_mask_t                   take_release;
 
   logic       [DDT_LKP_LAT-1:0] stage_valid_r;
   logic       [DDT_LKP_LAT-1:0] stage_valid_nxt;
@@ -122,40 +127,62 @@ module kf_eof_pipe
   logic                         to_link;
   logic                         edge_to_link;
   logic                         takes_seq;
+  logic                         node_seq_source;
   drop_t                        final_drop;
   logic       [     PORT_W-1:0] keep_count;
+  rx_evt_t                      rx_evt_nxt;
+  rx_evt_t                      rx_evt_r;
+  port_mask_t                   dest_drop_nxt;
+  port_mask_t                   dest_drop_r;
+  logic                         own_post_nxt;
+  logic                         own_post_r;
+  mac_t                         own_sa_r;
+  seq_t                         own_seq_r;
 
   // Merge
   kf_eof_merge #(
       .NUM_PORTS(NUM_PORTS)
   ) u_merge (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_mode       (i_cfg.red_mode),
-      .i_fin_ready  (i_fin_ready),
-      .i_take_ready (take_ready),
-      .i_desc_valid (i_desc_valid),
-      .o_desc_ready (o_desc_ready),
-      .i_desc       (i_desc),
-      .o_take_valid (pick_valid),
-      .o_take_lookup(pick_lookup),
-      .o_take_desc  (pick_desc)
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_mode               (mode_r),
+      .i_fin_ready          (i_fin_ready),
+      .i_take_ready         (take_ready),
+      .i_take_ready_lossless(take_ready_lossless),
+      .i_held               (take_held),
+      .i_release            (take_release),
+      .i_desc_valid         (i_desc_valid),
+      .o_desc_ready         (o_desc_ready),
+      .i_desc               (i_desc),
+      .o_take_valid         (pick_valid),
+      .o_take_lookup        (pick_lookup),
+      .o_take_desc          (pick_desc)
   );
 
   // Take register
   // A lookup waits here for the table, which takes it only while ready, so
   // the valid is the one output gated by an input. Every other pick leaves in
-  // the next cycle.
+  // the next cycle. The port of a waiting lookup still holds its descriptor,
+  // so a lossless pick may overwrite a best-effort one, which then competes
+  // in the merge again.
   always_comb begin
-    take_leave     = take_valid_r && (!take_r.lookup || i_lkp_ready);
-    take_ready     = !take_valid_r || take_leave;
-    take_valid_nxt = pick_valid || (take_valid_r && !take_leave);
-    take_nxt       = take_r;
+    take_wait           = take_valid_r && take_r.lookup;
+    take_leave          = take_valid_r && (!take_r.lookup || i_lkp_ready);
+    take_ready          = !take_valid_r || take_leave;
+    take_ready_lossless = take_ready || !take_r.desc.lossless;
+    take_valid_nxt      = pick_valid || (take_valid_r && !take_leave);
+    take_nxt            = take_r;
     if (pick_valid) begin
       take_nxt.lookup = pick_lookup;
-      take_nxt.mode   = i_cfg.red_mode;
+      take_nxt.mode   = mode_r;
       take_nxt.desc   = pick_desc;
     end
+
+    take_held = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      take_held[p] = take_wait && (int'(take_r.desc.src) == p);
+    end
+    take_release = take_held & {NUM_PORTS{i_lkp_ready}};
   end
 
   // Table lookup
@@ -186,7 +213,7 @@ module kf_eof_pipe
     end else begin
       holdoff_left = holdoff_count_r;
     end
-    holdoff_active    = (holdoff_left != '0) && (i_cfg.red_mode != MODE_OFF);
+    holdoff_active    = (holdoff_left != '0) && (mode_r != MODE_OFF);
     holdoff_count_nxt = holdoff_left;
     if (i_tick && (holdoff_left != '0)) begin
       holdoff_count_nxt = holdoff_left - 1'b1;
@@ -237,9 +264,11 @@ module kf_eof_pipe
     kept = (keep != '0);
     to_link = ((keep & LINK_MASK) != '0);
     final_drop = (decide_r.eod && !kept) ? DROP_ADMIT : decide_r.desc.drop;
-    edge_to_link  = kept && to_link && (decide_r.desc.src < LINK_A_PORT) &&
+    edge_to_link  = to_link && (decide_r.desc.src < LINK_A_PORT) &&
         ((decide_r.mode == MODE_PRP) || (decide_r.mode == MODE_HSR));
-    takes_seq = edge_to_link && (decide_r.desc.red == RED_NONE);
+    node_seq_source = (decide_r.desc.src < LINK_A_PORT) && (decide_r.desc.red == RED_NONE) &&
+        ((decide_r.mode == MODE_PRP) || (decide_r.mode == MODE_HSR));
+    takes_seq = node_seq_source && to_link;
     node_seq_nxt = node_seq_r + seq_t'(takes_seq);
     keep_count = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -248,18 +277,22 @@ module kf_eof_pipe
   end
 
   // Table commit and own-frame post
-  // A post the table cannot take is dropped rather than stalling the pipe.
-  // The frame is still delivered, and its copy that comes back around the
-  // ring is then treated like a frame from another node.
+  // The post leaves from a flop and waits there until the table takes it. A
+  // newer post overwrites one the table has not taken yet rather than
+  // stalling the pipe. That frame is still delivered, and its copy that comes
+  // back around the ring is then treated like a frame from another node.
   always_comb begin
-    o_cmt_valid = decide_valid_r && decide_r.lookup;
-    o_cmt_kept  = keep;
-    o_own_valid = decide_valid_r && edge_to_link && (decide_r.mode == MODE_HSR) && i_own_ready;
-    o_own_sa    = decide_r.desc.sa;
-    o_own_seq   = takes_seq ? node_seq_r : decide_r.desc.red_seq;
+    o_cmt_valid  = decide_valid_r && decide_r.lookup;
+    o_cmt_kept   = keep;
+    own_post_nxt = decide_valid_r && edge_to_link && (decide_r.mode == MODE_HSR);
+    o_own_valid  = own_post_r;
+    o_own_sa     = own_sa_r;
+    o_own_seq    = own_seq_r;
   end
 
   // Queues, metadata and reference count
+  // Only an interlink reads the sequence number, so its select leaves out
+  // whether the frame is kept for one and stays off the admission answer.
   always_comb begin
     o_enq_valid              = decide_valid_r && kept;
     o_enq.head               = decide_r.desc.head;
@@ -275,7 +308,7 @@ module kf_eof_pipe
     o_meta_wr.vlan           = decide_r.desc.vlan;
     o_meta_wr.red            = decide_r.desc.red;
     o_meta_wr.from_edge      = (decide_r.desc.src < LINK_A_PORT);
-    o_meta_wr.seq            = takes_seq ? node_seq_r : decide_r.desc.red_seq;
+    o_meta_wr.seq            = node_seq_source ? node_seq_r : decide_r.desc.red_seq;
 
     o_fin_valid              = decide_valid_r && (decide_r.desc.cells != '0);
     o_fin_cell               = decide_r.desc.head;
@@ -288,23 +321,27 @@ module kf_eof_pipe
   end
 
   // Statistics
+  // The events that depend on the admission answer wait a cycle in flops.
   always_comb begin
-    o_rx_evt.valid = decide_valid_r;
-    o_rx_evt.port = decide_r.desc.src;
-    o_rx_evt.len = decide_r.desc.len;
-    o_rx_evt.drop = final_drop;
-    o_rx_evt.tclass = decide_r.desc.tclass;
-    o_evt_dest_drop = '0;
+    rx_evt_nxt.valid = decide_valid_r;
+    rx_evt_nxt.port = decide_r.desc.src;
+    rx_evt_nxt.len = decide_r.desc.len;
+    rx_evt_nxt.drop = final_drop;
+    rx_evt_nxt.tclass = decide_r.desc.tclass;
+    dest_drop_nxt = '0;
     if (decide_valid_r) begin
-      o_evt_dest_drop = decide_r.removed;
+      dest_drop_nxt = decide_r.removed;
       if (decide_r.eod) begin
-        o_evt_dest_drop = o_evt_dest_drop | (decide_r.desc.dest & ~keep);
+        dest_drop_nxt = dest_drop_nxt | (decide_r.desc.dest & ~keep);
       end
     end
     o_evt_dup  = decide_valid_r && decide_r.dup;
     o_evt_own  = decide_valid_r && decide_r.own;
     o_node_seq = node_seq_r;
   end
+
+  assign o_rx_evt        = rx_evt_r;
+  assign o_evt_dest_drop = dest_drop_r;
 
   // Control state
   always_ff @(posedge i_clk) begin
@@ -316,6 +353,10 @@ module kf_eof_pipe
       holdoff_started_r <= 1'b0;
       holdoff_active_r  <= 1'b0;
       node_seq_r        <= '0;
+      mode_r            <= MODE_OFF;
+      own_post_r        <= 1'b0;
+      rx_evt_r          <= '0;
+      dest_drop_r       <= '0;
     end else begin
       take_valid_r      <= take_valid_nxt;
       stage_valid_r     <= stage_valid_nxt;
@@ -324,6 +365,10 @@ module kf_eof_pipe
       holdoff_started_r <= 1'b1;
       holdoff_active_r  <= holdoff_active;
       node_seq_r        <= node_seq_nxt;
+      mode_r            <= i_cfg.red_mode;
+      own_post_r        <= own_post_nxt || (own_post_r && !i_own_ready);
+      rx_evt_r          <= rx_evt_nxt;
+      dest_drop_r       <= dest_drop_nxt;
     end
   end
 
@@ -332,6 +377,10 @@ module kf_eof_pipe
     take_r   <= take_nxt;
     stage_r  <= stage_nxt;
     decide_r <= decide_nxt;
+    if (own_post_nxt) begin
+      own_sa_r  <= decide_r.desc.sa;
+      own_seq_r <= takes_seq ? node_seq_r : decide_r.desc.red_seq;
+    end
   end
 
 `ifndef SYNTHESIS
@@ -362,10 +411,16 @@ module kf_eof_pipe
 
   a_take_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (take_valid_r && !take_leave) |=>
+                   (take_valid_r && !take_leave && !pick_valid) |=>
                    (take_valid_r && (take_r == $past(
       take_r
   ))));
+
+  // Only a lossless pick overwrites a waiting lookup, and only a best-effort one
+  a_take_overwrite :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (take_valid_r && !take_leave && pick_valid) |->
+                   (take_wait && !take_r.desc.lossless && pick_desc.lossless));
 
   a_kept_stored :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_enq_valid |-> o_fin_valid);
