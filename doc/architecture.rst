@@ -74,9 +74,13 @@ Path of a frame
    its take register, and the ingress port sees its ready in the next cycle.
    A redundant frame from an interlink looks up the table from the take
    register and waits there until the table is ready, which holds every later
-   pick. From the take register every descriptor follows the same
+   best-effort pick. Its port holds the descriptor until the cycle after the
+   table took the lookup, so a lossless pick may take the place of a
+   best-effort frame that is still waiting, and that frame is picked again
+   later. From the take register every descriptor follows the same
    fixed-length pipe of ``DDT_LKP_LAT + 2`` cycles, so no frame overtakes
-   another. Admission decides per destination, then the table
+   another once it has left the take register. Admission decides per
+   destination, then the table
    is written with the destinations actually kept, the frame is appended to
    every kept queue in one cycle, its metadata is written, and its reference
    count is set to the number of destinations.
@@ -143,14 +147,17 @@ from the counters and the charge in flight, has a mapped pair in XOFF.
 Register and counter timing
 ---------------------------
 
-``kf_regs`` answers every APB transfer from flops. In the first access cycle
-it decodes the address, checks a write for refused values, and registers the
-response and the write, which lands at the end of the cycle in which
-``pready`` is high. The counters in ``kf_stats`` are too many to read through
-a multiplexer between two port budgets, so ``kf_stats`` registers the read
-and the statistics window (0x800 to 0xFFF) takes one more wait state. The
-table gives the timing at the ports of ``kf_stats``, which its unit testbench
-holds the RTL to.
+``kf_regs`` answers every APB transfer from flops. It registers the address,
+``pwrite``, ``pwdata`` and ``pstrb`` in the setup phase, so no APB input
+other than ``psel`` and ``penable`` reaches the decode. In the first access
+cycle it decodes the registered address, checks a write for refused values,
+and registers the response and the write, which lands at the end of the cycle
+in which ``pready`` is high. The counter address and read strobe that
+``kf_stats`` sees come from these flops as well. The counters in
+``kf_stats`` are too many to read through a multiplexer between two port
+budgets, so ``kf_stats`` registers the read and the statistics window (0x800
+to 0xFFF) takes one more wait state. The table gives the timing at the ports
+of ``kf_stats``, which its unit testbench holds the RTL to.
 
 .. list-table::
    :header-rows: 1
