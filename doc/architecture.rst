@@ -161,7 +161,7 @@ counter flop is fed from flops, which keeps the hold repair at the unit's
 inputs to the entry registers.
 
 Buffer manager timing
----------------------
+----------------------
 
 Every request port of ``kf_buf_mgr`` (word writes, word reads, metadata
 reads, link reads and releases) takes its valid and request into a flop, and
@@ -173,10 +173,14 @@ still holds valid and request until ready. The write data is the exception:
 only the word address and class wait in a flop. The write grant and the bank
 request are held one more cycle in flops, and the data is taken from the port
 in that cycle, which is the cycle of its ready. The select of the ten ports'
-data therefore starts at a flop rather than at the end of the pick, and word
-reads pass the same extra flop, so they answer one cycle later than the
-tables. The finish waits one cycle in a flop inside the reference counts
-before it enters their pipeline, so ``i_fin_valid`` reaches nothing else.
+data therefore starts at a flop rather than at the end of the pick. A word
+read goes from its pick straight into the bank request flops, so it uses its
+bank one cycle before a write picked in the same cycle would. The read data
+and its response flag then pass the per-bank capture flops and one more flop
+after the bank select, which drives ``o_rd_data`` and ``o_rd_rsp`` and should
+be placed at the output pins. The finish waits one cycle in a flop inside the
+reference counts before it enters their pipeline, so ``i_fin_valid`` reaches
+nothing else.
 
 The table gives the timing at the ports of ``kf_buf_mgr``, which the unit
 testbench holds the RTL to.
@@ -193,12 +197,12 @@ testbench holds the RTL to.
      - Raised in r + 1 at the earliest, so a port gets at most one transfer
        every three cycles on each request port
    * - Word read with ``ready`` in cycle r
-     - Response flag and data in r + 3
+     - Uses its bank in cycle r. Response flag and data in r + 3
    * - Metadata or link read with ``ready`` in cycle r
      - Response flag and data in r + 2
    * - Word write with ``ready`` in cycle r
-     - Written at the end of r + 1, seen by every read whose ready comes
-       later
+     - Uses its bank in r + 1 and is written at the end of that cycle, so it
+       is seen by every read whose ready comes later
    * - Metadata write, or allocation grant that writes a link, in cycle t
      - Seen by every read of that cell with ``ready`` in t + 1 or later
    * - Release with ``ready`` in cycle r that leaves the count at zero
@@ -210,16 +214,37 @@ testbench holds the RTL to.
        It enters the count pipeline in t + 1, and a finish with no
        destination queues the frame for the free engine in t + 4
 
-The arbitration itself is unchanged. Each cycle the word arbiter grants one
-read and one write in opposite banks, lossless before best effort and round
-robin within each, and serves every flopped read of the picked word at once.
-A write that was left waiting gets the next cycle's bank choice, so reads and
-writes that want one bank take turns. The metadata and link tables pick round
-robin among their flops, and the reference counts take a release only in a
-cycle in which no finish leaves the finish flop. The free lists decide their
-refill read and bypass for both outcomes of an allocation pop, and the pop
-only selects one, which keeps ``i_alloc`` off the adders in front of the RAM
-queue pointers without changing any cycle.
+A metadata read and a word read raised together by one port are picked in
+the same cycle when nothing of their class is ahead of them, because they
+use different RAMs and different arbiters. The word of a frame's head cell
+then arrives one cycle after its metadata.
+
+Each cycle the word arbiter picks one read and one write, and these use
+their banks one cycle apart. The read may take either bank except that of
+the write picked in the cycle before, which uses its bank in the same cycle
+as this read. When reads are held back that way, the write picked now is
+steered to the other bank, so they get their bank in the next cycle. The one
+exception is a bank for which lossless writes wait and only best-effort
+reads, where the writes keep the bank. A write that was left waiting is
+picked in the next cycle, because no write holds a bank then, so reads and
+writes that want one bank take turns. Within each side, requests are picked
+lossless first and round robin within each class, and one read serves every
+flopped read of the picked word at once. A best-effort read therefore never
+holds back a lossless write, and a lossless read waits at most for the one
+write picked before it.
+
+The metadata and link tables pick their flopped reads lossless first
+(``i_meta_rd_lossless``, ``i_link_rd_lossless``, valid with the request)
+and round robin within each class, like the word reads. The free engine's
+link reads count as best effort. For example, when eight ports with
+best-effort frames and one port with a lossless frame raise metadata reads
+in one cycle, the lossless read is picked first and answered in t + 4.
+
+The reference counts take a release only in a cycle in which no finish
+leaves the finish flop. The free lists decide their refill read and bypass
+for both outcomes of an allocation pop, and the pop only selects one, which
+keeps ``i_alloc`` off the adders in front of the RAM queue pointers without
+changing any cycle.
 
 A port gets one transfer every three cycles, 85 bits a cycle for words
 against the 32 bits a cycle of its AXI4-Stream interface. The free engine

@@ -1,13 +1,14 @@
 // Cell banks and their word arbiter
 //
-// Each cycle we grant at most one word read and one word write, in opposite
-// banks. The read is picked first (lossless, then round robin) and serves every
-// port asking for the same word, then a write is granted in the other bank.
-// The write candidate of each bank and its request are chosen alongside the
-// read, which then only selects one of them. When a write was left waiting, the
-// next cycle lets the writes pick their bank first, so reads and writes that
-// want one bank take turns. The grant and the bank request wait one cycle in
-// flops, and the write data is taken from the port in that next cycle.
+// Each cycle we pick at most one word read and one word write. A read goes
+// from its pick straight into the bank flops, while a write waits one cycle in
+// the write slot flops, because its data is taken from the port in the cycle
+// after the pick. The read therefore shares its bank cycle with the write
+// picked in the cycle before and takes the other bank. Reads held back by that
+// write steer the next write pick to the other bank, unless lossless writes
+// wait there and no lossless read does. A write left waiting is picked in the
+// next cycle, because then no write holds a bank, so reads and writes that want
+// one bank take turns. Read data leaves through a flop after the bank select.
 module kf_buf_arb
   import kf_tm_pkg::*;
 #(
@@ -38,39 +39,31 @@ module kf_buf_arb
 
   typedef logic [WORD_ADDR_W-1:0] word_addr_t;
 
-  typedef struct packed {
-    cell_t                 cell_id;
-    logic [WORD_IDX_W-1:0] word;
-    logic                  lossless;
-  } wr_addr_t;
-
   function automatic word_addr_t word_addr(input logic [BANK_IDX_W-1:0] index,
                                            input logic [WORD_IDX_W-1:0] word);
     word_addr = {index, word};
   endfunction
 
-  // Round robin over a request set, with the lossless subset served first
-  function automatic logic [NUM_PORTS-1:0] rr_pick(input logic [NUM_PORTS-1:0] req,
-                                                   input logic [NUM_PORTS-1:0] first,
-                                                   input logic [NUM_PORTS-1:0] above);
-    logic [NUM_PORTS-1:0] eligible;
-    logic [NUM_PORTS-1:0] masked;
-    logic [NUM_PORTS-1:0] pick;
-    eligible = (|(req & first)) ? (req & first) : req;
-    masked = eligible & above;
-    pick = (|masked) ? masked : eligible;
-    rr_pick = pick & (~pick + 1'b1);
-  endfunction
-
-  // Request banks
+  // Request banks and classes
   logic       [ NUM_PORTS-1:0] rd_bank;
   logic       [ NUM_PORTS-1:0] rd_lossless;
   logic       [ NUM_PORTS-1:0] wr_bank;
   logic       [ NUM_PORTS-1:0] wr_lossless;
-  logic       [ NUM_BANKS-1:0] wr_banks;
-  logic                        wr_one_bank;
-  logic                        wr_only_bank;
-  logic                        write_first;
+
+  // Write picked in the cycle before, waiting for its data
+  logic                        slot_valid_r;
+  logic                        slot_bank_r;
+  word_addr_t                  slot_addr_r;
+  logic       [ NUM_PORTS-1:0] wr_grant_r;
+  logic       [ WORD_BITS-1:0] wr_data;
+
+  // Reads held back by the slot write, and the steer of the next write
+  logic       [ NUM_PORTS-1:0] rd_slot_bank;
+  logic       [ NUM_PORTS-1:0] wr_slot_bank;
+  logic       [ NUM_PORTS-1:0] rd_held;
+  logic                        rd_held_lossless;
+  logic                        wr_held_lossless;
+  logic                        read_first;
 
   // Read pick
   logic       [ NUM_PORTS-1:0] rd_cand;
@@ -81,49 +74,36 @@ module kf_buf_arb
   rd_req_t                     rd_sel;
   logic       [ NUM_PORTS-1:0] rd_served;
 
-  // Write pick, one candidate per bank
-  logic       [ NUM_PORTS-1:0] wr_pick_bank   [NUM_BANKS];
-  wr_addr_t                    wr_pick_req    [NUM_BANKS];
-  logic       [ NUM_PORTS-1:0] wr_pick_any;
-  logic                        wr_any_bank;
-  logic                        wr_sel_bank;
+  // Write pick
+  logic       [ NUM_PORTS-1:0] wr_cand;
   logic       [ NUM_PORTS-1:0] wr_grant;
+  logic       [PORT_IDX_W-1:0] wr_index;
   logic                        wr_go;
-  wr_addr_t                    wr_sel;
-  logic       [ NUM_PORTS-1:0] wr_above_r;
-  logic       [ NUM_PORTS-1:0] wr_above_nxt;
-
-  logic                        write_turn_r;
-  logic                        write_turn_nxt;
-
-  // Granted bank requests, one cycle before the banks
-  logic       [ NUM_BANKS-1:0] pick_en_r;
-  logic       [ NUM_BANKS-1:0] pick_en_nxt;
-  logic       [ NUM_BANKS-1:0] pick_we_r;
-  logic       [ NUM_BANKS-1:0] pick_we_nxt;
-  word_addr_t [ NUM_BANKS-1:0] pick_addr_r;
-  word_addr_t [ NUM_BANKS-1:0] pick_addr_nxt;
-  logic       [ NUM_PORTS-1:0] wr_grant_r;
-  logic       [ WORD_BITS-1:0] wr_data;
+  cell_t                       wr_sel_cell;
+  logic       [WORD_IDX_W-1:0] wr_sel_word;
+  logic                        wr_sel_lossless;
 
   // Bank inputs, straight from flops
   logic       [ NUM_BANKS-1:0] bank_en_r;
+  logic       [ NUM_BANKS-1:0] bank_en_nxt;
   logic       [ NUM_BANKS-1:0] bank_we_r;
+  logic       [ NUM_BANKS-1:0] bank_we_nxt;
   word_addr_t [ NUM_BANKS-1:0] bank_addr_r;
+  word_addr_t [ NUM_BANKS-1:0] bank_addr_nxt;
   logic       [ WORD_BITS-1:0] wdata_r;
   logic       [ WORD_BITS-1:0] wdata_nxt;
-  logic       [ WORD_BITS-1:0] bank_rdata     [NUM_BANKS];
+  logic       [ WORD_BITS-1:0] bank_rdata       [NUM_BANKS];
 
-  // Read response pipe: grant, RAM cycle, RAM output, capture
-  logic       [ NUM_PORTS-1:0] rsp_pick_r;
+  // Read response pipe: RAM cycle, RAM output, capture, output
   logic       [ NUM_PORTS-1:0] rsp_ram_r;
   logic       [ NUM_PORTS-1:0] rsp_out_r;
   logic       [ NUM_PORTS-1:0] rsp_cap_r;
-  logic                        bank_pick_r;
+  logic       [ NUM_PORTS-1:0] rsp_r;
   logic                        bank_ram_r;
   logic                        bank_out_r;
   logic                        bank_cap_r;
-  logic       [ WORD_BITS-1:0] cap_r          [NUM_BANKS];
+  logic       [ WORD_BITS-1:0] cap_r            [NUM_BANKS];
+  logic       [ WORD_BITS-1:0] rd_data_r;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -132,20 +112,21 @@ module kf_buf_arb
       wr_bank[p]     = i_wr_req[p].cell_id[0];
       wr_lossless[p] = i_wr_req[p].lossless;
     end
-    wr_banks[0]  = |(i_wr_valid & ~wr_bank);
-    wr_banks[1]  = |(i_wr_valid & wr_bank);
-    wr_one_bank  = ^wr_banks;
-    wr_only_bank = wr_banks[1];
-    write_first  = write_turn_r && wr_one_bank;
+  end
+
+  // Steer. Reads in the slot write's bank wait this cycle and get the next
+  // bank cycle there, unless only the writes for that bank are lossless.
+  always_comb begin
+    rd_slot_bank     = slot_bank_r ? rd_bank : ~rd_bank;
+    wr_slot_bank     = slot_bank_r ? wr_bank : ~wr_bank;
+    rd_held          = slot_valid_r ? (i_rd_valid & rd_slot_bank) : '0;
+    rd_held_lossless = |(rd_held & rd_lossless);
+    wr_held_lossless = |(i_wr_valid & wr_slot_bank & wr_lossless);
+    read_first       = (rd_held != '0) && (rd_held_lossless || !wr_held_lossless);
   end
 
   // Read side
-  always_comb begin
-    rd_cand = i_rd_valid;
-    if (write_first) begin
-      rd_cand = i_rd_valid & (wr_only_bank ? ~rd_bank : rd_bank);
-    end
-  end
+  assign rd_cand = i_rd_valid & ~rd_held;
 
   kf_buf_rr #(
       .WIDTH(NUM_PORTS)
@@ -170,113 +151,85 @@ module kf_buf_arb
     end
   end
 
-  // Write side. The candidate of each bank and its request are ready before
-  // the read pick. Without a read, the round robin over all writes picks the
-  // candidate of the winner's bank, so only that bank is needed.
-  always_comb begin
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      wr_pick_bank[bank] =
-          rr_pick(i_wr_valid & (bank[0] ? wr_bank : ~wr_bank), wr_lossless, wr_above_r);
-      wr_pick_req[bank] = '0;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (wr_pick_bank[bank][p]) begin
-          wr_pick_req[bank].cell_id  = wr_pick_req[bank].cell_id | i_wr_req[p].cell_id;
-          wr_pick_req[bank].word     = wr_pick_req[bank].word | i_wr_req[p].word;
-          wr_pick_req[bank].lossless = wr_pick_req[bank].lossless | i_wr_req[p].lossless;
-        end
-      end
-    end
-    wr_pick_any = rr_pick(i_wr_valid, wr_lossless, wr_above_r);
-    wr_any_bank = |(wr_pick_any & wr_bank);
+  // Write side
+  assign wr_cand = read_first ? (i_wr_valid & ~wr_slot_bank) : i_wr_valid;
 
-    // In the bank the read left free
-    wr_sel_bank = rd_go ? !rd_go_bank : wr_any_bank;
-    wr_grant = wr_pick_bank[wr_sel_bank];
-    wr_sel = wr_pick_req[wr_sel_bank];
-    wr_go = |wr_grant;
+  kf_buf_rr #(
+      .WIDTH(NUM_PORTS)
+  ) u_wr_rr (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_req   (wr_cand),
+      .i_first (wr_lossless),
+      .i_update(1'b1),
+      .o_grant (wr_grant),
+      .o_index (wr_index),
+      .o_valid (wr_go)
+  );
 
-    wr_above_nxt = wr_above_r;
-    if (wr_go) begin
-      wr_above_nxt = ~(wr_grant | (wr_grant - 1'b1));
-    end
-  end
+  assign wr_sel_cell     = i_wr_req[wr_index].cell_id;
+  assign wr_sel_word     = i_wr_req[wr_index].word;
+  assign wr_sel_lossless = i_wr_req[wr_index].lossless;
 
-  assign o_rd_ready = rd_served;
-  assign o_wr_ready = wr_grant;
+  assign o_rd_ready      = rd_served;
+  assign o_wr_ready      = wr_grant;
 
-  // Turn to the writes after a cycle that left one waiting, back after one
-  // write-first cycle
-  always_comb begin
-    write_turn_nxt = write_turn_r;
-    if (write_first) begin
-      write_turn_nxt = 1'b0;
-    end else if ((|i_wr_valid) && !wr_go) begin
-      write_turn_nxt = 1'b1;
-    end
-  end
-
-  // Bank requests
+  // Bank requests: the slot write and the read just picked, never in one bank
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      pick_en_nxt[b]   = 1'b0;
-      pick_we_nxt[b]   = 1'b0;
-      pick_addr_nxt[b] = pick_addr_r[b];
-      if (rd_go && (rd_go_bank == b[0])) begin
-        pick_en_nxt[b]   = 1'b1;
-        pick_addr_nxt[b] = word_addr(rd_sel.cell_id[BANK_IDX_W:1], rd_sel.word);
-      end else if (wr_go && (wr_sel_bank == b[0])) begin
-        pick_en_nxt[b]   = 1'b1;
-        pick_we_nxt[b]   = 1'b1;
-        pick_addr_nxt[b] = word_addr(wr_sel.cell_id[BANK_IDX_W:1], wr_sel.word);
+      bank_en_nxt[b]   = 1'b0;
+      bank_we_nxt[b]   = 1'b0;
+      bank_addr_nxt[b] = bank_addr_r[b];
+      if (slot_valid_r && (slot_bank_r == b[0])) begin
+        bank_en_nxt[b]   = 1'b1;
+        bank_we_nxt[b]   = 1'b1;
+        bank_addr_nxt[b] = slot_addr_r;
+      end else if (rd_go && (rd_go_bank == b[0])) begin
+        bank_en_nxt[b]   = 1'b1;
+        bank_addr_nxt[b] = word_addr(rd_sel.cell_id[BANK_IDX_W:1], rd_sel.word);
       end
     end
   end
 
-  // Write data of the flopped grant. The port still holds it, because its
-  // ready comes in this cycle, and the select now starts at a flop.
+  // Write data of the slot write. The port still holds it, because its ready
+  // comes in this cycle, and the select starts at a flop.
   always_comb begin
     wr_data = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       wr_data = wr_data | (wr_grant_r[p] ? i_wr_req[p].data : '0);
     end
-    wdata_nxt = (|wr_grant_r) ? wr_data : wdata_r;
+    wdata_nxt = slot_valid_r ? wr_data : wdata_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      write_turn_r <= 1'b0;
-      wr_above_r   <= '0;
-      pick_en_r    <= '0;
-      pick_we_r    <= '0;
+      slot_valid_r <= 1'b0;
       wr_grant_r   <= '0;
       bank_en_r    <= '0;
       bank_we_r    <= '0;
-      rsp_pick_r   <= '0;
       rsp_ram_r    <= '0;
       rsp_out_r    <= '0;
       rsp_cap_r    <= '0;
+      rsp_r        <= '0;
     end else begin
-      write_turn_r <= write_turn_nxt;
-      wr_above_r   <= wr_above_nxt;
-      pick_en_r    <= pick_en_nxt;
-      pick_we_r    <= pick_we_nxt;
+      slot_valid_r <= wr_go;
       wr_grant_r   <= wr_grant;
-      bank_en_r    <= pick_en_r;
-      bank_we_r    <= pick_we_r;
-      rsp_pick_r   <= rd_served;
-      rsp_ram_r    <= rsp_pick_r;
+      bank_en_r    <= bank_en_nxt;
+      bank_we_r    <= bank_we_nxt;
+      rsp_ram_r    <= rd_served;
       rsp_out_r    <= rsp_ram_r;
       rsp_cap_r    <= rsp_out_r;
+      rsp_r        <= rsp_cap_r;
     end
   end
 
   // Datapath flops, qualified by the control flops above
   always_ff @(posedge i_clk) begin
-    pick_addr_r <= pick_addr_nxt;
-    bank_addr_r <= pick_addr_r;
+    slot_bank_r <= wr_sel_cell[0];
+    slot_addr_r <= word_addr(wr_sel_cell[BANK_IDX_W:1], wr_sel_word);
+    bank_addr_r <= bank_addr_nxt;
     wdata_r     <= wdata_nxt;
-    bank_pick_r <= rd_go_bank;
-    bank_ram_r  <= bank_pick_r;
+    bank_ram_r  <= rd_go_bank;
     bank_out_r  <= bank_ram_r;
     bank_cap_r  <= bank_out_r;
   end
@@ -301,34 +254,31 @@ module kf_buf_arb
     end
   end
 
-  assign o_rd_rsp  = rsp_cap_r;
-  assign o_rd_data = cap_r[bank_cap_r];
+  // The bank select ends in a flop that drives the output. It should be
+  // placed at the pins, because the unit's outputs cross a 4.2 mm die.
+  always_ff @(posedge i_clk) begin
+    rd_data_r <= cap_r[bank_cap_r];
+  end
+
+  assign o_rd_rsp  = rsp_r;
+  assign o_rd_data = rd_data_r;
 
 `ifndef SYNTHESIS
-  logic [NUM_PORTS-1:0] wr_cand;
-  assign wr_cand = rd_go ? (i_wr_valid & (rd_go_bank ? ~wr_bank : wr_bank)) : i_wr_valid;
-
   a_rd_ready_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_rd_ready & ~i_rd_valid) == '0);
   a_wr_ready_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       o_wr_ready & i_wr_valid
   ) && ((o_wr_ready & ~i_wr_valid) == '0));
-  a_opposite_banks :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rd_go && wr_go) |->
-                   (rd_sel.cell_id[0] != wr_sel.cell_id[0]));
-  a_read_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_go |->
-                   (rd_go_bank == rd_sel.cell_id[0]));
-  a_write_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_go |->
-                   (wr_sel_bank == wr_sel.cell_id[0]));
+  a_bank_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rd_go && slot_valid_r) |->
+                   (rd_go_bank != slot_bank_r));
   a_write_candidate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (wr_grant & ~wr_cand) == '0);
   a_write_cand_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|wr_cand) |-> wr_go);
-  a_any_write_pick :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rd_go |-> (wr_grant == wr_pick_any));
+  a_read_cand_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|rd_cand) |-> rd_go);
   a_one_served_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_go |-> |(rd_served & rd_grant));
   a_lossless_read_first :
@@ -336,9 +286,17 @@ module kf_buf_arb
                    rd_sel.lossless);
   a_lossless_write_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|(wr_cand & wr_lossless)) |->
-                   wr_sel.lossless);
-  a_no_idle_bank_with_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|i_wr_valid && !rd_go) |-> wr_go);
+                   wr_sel_lossless);
+  // A best-effort read never holds a lossless write back
+  a_lossless_write_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((|(i_wr_valid & wr_lossless)) &&
+                   !rd_held_lossless) |-> (wr_go && wr_sel_lossless));
+  // Held reads find their bank free in the next cycle
+  a_held_read_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_first |=>
+                   !(slot_valid_r && (slot_bank_r == $past(
+      slot_bank_r
+  ))));
   a_write_waits_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ((|i_wr_valid) && !wr_go) |=>
                    (!(|i_wr_valid) || wr_go));

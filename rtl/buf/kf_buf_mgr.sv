@@ -4,9 +4,10 @@
 // link and metadata tables, the reference counts and the free engine. Cells
 // are handed out one cycle after the admission grant and linked behind the
 // previous cell of the frame. Word, metadata, link and release requests wait
-// in request flops, their arbiters pick among the flops, and every ready comes
-// from a flop. The release that brings a frame's count to zero queues it for
-// the free engine, which returns its chain and then credits the pools.
+// in request flops, their arbiters pick among the flops, lossless reads first,
+// and every ready comes from a flop. The release that brings a frame's count
+// to zero queues it for the free engine, which returns its chain and then
+// credits the pools.
 module kf_buf_mgr
   import kf_tm_pkg::*;
 #(
@@ -43,6 +44,7 @@ module kf_buf_mgr
     input  logic  [NUM_PORTS-1:0] i_meta_rd_valid,
     output logic  [NUM_PORTS-1:0] o_meta_rd_ready,
     input  cell_t [NUM_PORTS-1:0] i_meta_rd_cell,
+    input  logic  [NUM_PORTS-1:0] i_meta_rd_lossless,
     output logic  [NUM_PORTS-1:0] o_meta_rd_rsp,
     output meta_t                 o_meta_rd_data,
 
@@ -50,6 +52,7 @@ module kf_buf_mgr
     input  logic  [NUM_PORTS-1:0] i_link_rd_valid,
     output logic  [NUM_PORTS-1:0] o_link_rd_ready,
     input  cell_t [NUM_PORTS-1:0] i_link_rd_cell,
+    input  logic  [NUM_PORTS-1:0] i_link_rd_lossless,
     output logic  [NUM_PORTS-1:0] o_link_rd_rsp,
     output cell_t                 o_link_rd_data,
 
@@ -95,6 +98,11 @@ module kf_buf_mgr
     logic                  lossless;
   } wr_addr_t;
 
+  typedef struct packed {
+    logic  lossless;
+    cell_t cell_id;
+  } table_rd_t;
+
   // Request flops
   wr_addr_t  [ NUM_PORTS-1:0] wr_addr_in;
   wr_addr_t  [ NUM_PORTS-1:0] wr_addr;
@@ -104,9 +112,12 @@ module kf_buf_mgr
   logic      [ NUM_PORTS-1:0] rd_pend;
   logic      [ NUM_PORTS-1:0] rd_taken;
   rd_req_t   [ NUM_PORTS-1:0] rd_pend_req;
+  table_rd_t [ NUM_PORTS-1:0] meta_rd_req;
   logic      [ NUM_PORTS-1:0] meta_pend;
   logic      [ NUM_PORTS-1:0] meta_taken;
+  table_rd_t [ NUM_PORTS-1:0] meta_pend_req;
   cell_t     [ NUM_PORTS-1:0] meta_pend_cell;
+  logic      [ NUM_PORTS-1:0] meta_pend_lossless;
   logic      [ NUM_PORTS-1:0] rel_pend;
   logic      [ NUM_PORTS-1:0] rel_taken;
   cell_t     [ NUM_PORTS-1:0] rel_pend_cell;
@@ -116,7 +127,7 @@ module kf_buf_mgr
   cell_t     [ NUM_BANKS-1:0] head;
   logic      [ NUM_BANKS-1:0] pop;
   logic      [ NUM_BANKS-1:0] push;
-  logic      [  BANK_IDX_W:0] bank_free      [NUM_BANKS];
+  logic      [  BANK_IDX_W:0] bank_free          [NUM_BANKS];
 
   // Allocation link write
   logic                       link_wr_valid;
@@ -126,10 +137,12 @@ module kf_buf_mgr
   // Link reads, the free engine is the last reader
   logic      [ LINK_REQS-1:0] link_rd_valid;
   logic      [ LINK_REQS-1:0] link_rd_ready;
-  cell_t     [ LINK_REQS-1:0] link_rd_cell;
+  table_rd_t [ LINK_REQS-1:0] link_rd_req;
   logic      [ LINK_REQS-1:0] link_pend;
   logic      [ LINK_REQS-1:0] link_taken;
+  table_rd_t [ LINK_REQS-1:0] link_pend_req;
   cell_t     [ LINK_REQS-1:0] link_pend_cell;
+  logic      [ LINK_REQS-1:0] link_pend_lossless;
   logic      [ LINK_REQS-1:0] link_rd_rsp;
   logic      [    META_W-1:0] meta_rd_data;
 
@@ -240,57 +253,74 @@ module kf_buf_mgr
 
   assign o_free_cells = (CELL_W + 1)'(bank_free[0]) + (CELL_W + 1)'(bank_free[1]);
 
-  // Link RAM
+  // Link RAM, the free engine's reads are best effort
   assign link_rd_valid = {fe_link_req, i_link_rd_valid};
-  assign link_rd_cell[NUM_PORTS] = fe_link_cell;
-  assign link_rd_cell[NUM_PORTS-1:0] = i_link_rd_cell;
+  assign link_rd_req[NUM_PORTS].lossless = 1'b0;
+  assign link_rd_req[NUM_PORTS].cell_id = fe_link_cell;
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_link_req
+    assign link_rd_req[p].lossless = i_link_rd_lossless[p];
+    assign link_rd_req[p].cell_id  = i_link_rd_cell[p];
+  end
 
   kf_buf_req #(
       .NUM_REQ(LINK_REQS),
-      .WIDTH  (CELL_W)
+      .WIDTH  ($bits(table_rd_t))
   ) u_link_req (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(link_rd_valid),
       .o_ready(link_rd_ready),
-      .i_req  (link_rd_cell),
+      .i_req  (link_rd_req),
       .o_valid(link_pend),
-      .o_req  (link_pend_cell),
+      .o_req  (link_pend_req),
       .i_taken(link_taken)
   );
+
+  for (genvar r = 0; r < LINK_REQS; r++) begin : g_link_pend
+    assign link_pend_cell[r]     = link_pend_req[r].cell_id;
+    assign link_pend_lossless[r] = link_pend_req[r].lossless;
+  end
 
   kf_buf_table #(
       .NUM_REQ   (LINK_REQS),
       .BANK_CELLS(BANK_CELLS),
       .WIDTH     (CELL_W)
   ) u_link (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_wr_valid(link_wr_valid),
-      .i_wr_cell (link_wr_cell),
-      .i_wr_data (link_wr_next),
-      .i_rd_valid(link_pend),
-      .o_rd_ready(link_taken),
-      .i_rd_cell (link_pend_cell),
-      .o_rd_rsp  (link_rd_rsp),
-      .o_rd_data (o_link_rd_data)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_wr_valid   (link_wr_valid),
+      .i_wr_cell    (link_wr_cell),
+      .i_wr_data    (link_wr_next),
+      .i_rd_valid   (link_pend),
+      .o_rd_ready   (link_taken),
+      .i_rd_cell    (link_pend_cell),
+      .i_rd_lossless(link_pend_lossless),
+      .o_rd_rsp     (link_rd_rsp),
+      .o_rd_data    (o_link_rd_data)
   );
 
   assign o_link_rd_ready = link_rd_ready[NUM_PORTS-1:0];
   assign o_link_rd_rsp   = link_rd_rsp[NUM_PORTS-1:0];
 
   // Frame metadata
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_meta_req
+    assign meta_rd_req[p].lossless = i_meta_rd_lossless[p];
+    assign meta_rd_req[p].cell_id  = i_meta_rd_cell[p];
+    assign meta_pend_cell[p]       = meta_pend_req[p].cell_id;
+    assign meta_pend_lossless[p]   = meta_pend_req[p].lossless;
+  end
+
   kf_buf_req #(
       .NUM_REQ(NUM_PORTS),
-      .WIDTH  (CELL_W)
+      .WIDTH  ($bits(table_rd_t))
   ) u_meta_req (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_meta_rd_valid),
       .o_ready(o_meta_rd_ready),
-      .i_req  (i_meta_rd_cell),
+      .i_req  (meta_rd_req),
       .o_valid(meta_pend),
-      .o_req  (meta_pend_cell),
+      .o_req  (meta_pend_req),
       .i_taken(meta_taken)
   );
 
@@ -299,16 +329,17 @@ module kf_buf_mgr
       .BANK_CELLS(BANK_CELLS),
       .WIDTH     (META_W)
   ) u_meta (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_wr_valid(i_meta_wr_valid),
-      .i_wr_cell (i_meta_wr_cell),
-      .i_wr_data (i_meta_wr),
-      .i_rd_valid(meta_pend),
-      .o_rd_ready(meta_taken),
-      .i_rd_cell (meta_pend_cell),
-      .o_rd_rsp  (o_meta_rd_rsp),
-      .o_rd_data (meta_rd_data)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_wr_valid   (i_meta_wr_valid),
+      .i_wr_cell    (i_meta_wr_cell),
+      .i_wr_data    (i_meta_wr),
+      .i_rd_valid   (meta_pend),
+      .o_rd_ready   (meta_taken),
+      .i_rd_cell    (meta_pend_cell),
+      .i_rd_lossless(meta_pend_lossless),
+      .o_rd_rsp     (o_meta_rd_rsp),
+      .o_rd_data    (meta_rd_data)
   );
 
   assign o_meta_rd_data = meta_t'(meta_rd_data);

@@ -1,8 +1,8 @@
 // Per-cell table split by bank, with one write and one arbitrated read a cycle
 //
-// Used for the link RAM and the frame metadata. Readers are served round robin
-// and one read answers every reader asking for the same cell, three cycles
-// after the request is taken. A read that meets the write of its cell in the
+// Used for the link RAM and the frame metadata. Lossless readers are served
+// first and round robin within each class, and one read answers every reader
+// asking for the same cell, three cycles after the request is taken. A read that meets the write of its cell in the
 // RAM cycle skips the RAM and returns the written value.
 module kf_buf_table
   import kf_tm_pkg::*;
@@ -22,6 +22,7 @@ module kf_buf_table
     input  logic  [NUM_REQ-1:0] i_rd_valid,
     output logic  [NUM_REQ-1:0] o_rd_ready,
     input  cell_t [NUM_REQ-1:0] i_rd_cell,
+    input  logic  [NUM_REQ-1:0] i_rd_lossless,
     output logic  [NUM_REQ-1:0] o_rd_rsp,
     output logic  [  WIDTH-1:0] o_rd_data
 );
@@ -69,7 +70,7 @@ module kf_buf_table
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_req   (i_rd_valid),
-      .i_first ('0),
+      .i_first (i_rd_lossless),
       .i_update(1'b1),
       .o_grant (rd_grant),
       .o_index (rd_index),
@@ -156,6 +157,9 @@ module kf_buf_table
 `ifndef SYNTHESIS
   a_ready_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_rd_ready & ~i_rd_valid) == '0);
+  a_lossless_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|(i_rd_valid & i_rd_lossless)) |->
+                   (|(rd_grant & i_rd_lossless)));
   a_winner_served :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_go |-> |(rd_served & rd_grant));
   a_rd_range :
@@ -169,6 +173,8 @@ module kf_buf_table
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rd_valid[r] && !o_rd_ready[r]) |=>
                      (i_rd_valid[r] && $stable(
         i_rd_cell[r]
+    ) && $stable(
+        i_rd_lossless[r]
     )));
   end
 `endif

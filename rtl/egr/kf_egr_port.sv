@@ -24,6 +24,7 @@ module kf_egr_port
     output logic  o_meta_rd_valid,
     input  logic  i_meta_rd_ready,
     output cell_t o_meta_rd_cell,
+    output logic  o_meta_rd_lossless,
     input  logic  i_meta_rd_rsp,
     input  meta_t i_meta_rd_data,
 
@@ -31,6 +32,7 @@ module kf_egr_port
     output logic  o_link_rd_valid,
     input  logic  i_link_rd_ready,
     output cell_t o_link_rd_cell,
+    output logic  o_link_rd_lossless,
     input  logic  i_link_rd_rsp,
     input  cell_t i_link_rd_data,
 
@@ -97,6 +99,8 @@ module kf_egr_port
   egr_beat_t                    beat;
   logic                         sent_valid;
   len_t                         sent_len;
+
+  assign {o_meta_rd_lossless, o_link_rd_lossless} = 2'b00;
 
   // Reader
   kf_egr_read #(

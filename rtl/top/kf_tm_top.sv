@@ -109,11 +109,13 @@ module kf_tm_top
   logic        [NUM_PORTS-1:0]                  meta_rd_valid;
   logic        [NUM_PORTS-1:0]                  meta_rd_ready;
   cell_t       [NUM_PORTS-1:0]                  meta_rd_cell;
+  logic        [NUM_PORTS-1:0]                  meta_rd_lossless;
   logic        [NUM_PORTS-1:0]                  meta_rd_rsp;
   meta_t                                        meta_rd_data;
   logic        [NUM_PORTS-1:0]                  link_rd_valid;
   logic        [NUM_PORTS-1:0]                  link_rd_ready;
   cell_t       [NUM_PORTS-1:0]                  link_rd_cell;
+  logic        [NUM_PORTS-1:0]                  link_rd_lossless;
   logic        [NUM_PORTS-1:0]                  link_rd_rsp;
   cell_t                                        link_rd_data;
   logic        [NUM_PORTS-1:0]                  rd_valid;
@@ -362,11 +364,13 @@ module kf_tm_top
     .i_meta_rd_valid (meta_rd_valid),
     .o_meta_rd_ready (meta_rd_ready),
     .i_meta_rd_cell  (meta_rd_cell),
+    .i_meta_rd_lossless(meta_rd_lossless),
     .o_meta_rd_rsp   (meta_rd_rsp),
     .o_meta_rd_data  (meta_rd_data),
     .i_link_rd_valid (link_rd_valid),
     .o_link_rd_ready (link_rd_ready),
     .i_link_rd_cell  (link_rd_cell),
+    .i_link_rd_lossless(link_rd_lossless),
     .o_link_rd_rsp   (link_rd_rsp),
     .o_link_rd_data  (link_rd_data),
     .i_rd_valid      (rd_valid),
@@ -430,11 +434,13 @@ module kf_tm_top
       .o_meta_rd_valid(meta_rd_valid[p]),
       .i_meta_rd_ready(meta_rd_ready[p]),
       .o_meta_rd_cell (meta_rd_cell[p]),
+      .o_meta_rd_lossless(meta_rd_lossless[p]),
       .i_meta_rd_rsp  (meta_rd_rsp[p]),
       .i_meta_rd_data (meta_rd_data),
       .o_link_rd_valid(link_rd_valid[p]),
       .i_link_rd_ready(link_rd_ready[p]),
       .o_link_rd_cell (link_rd_cell[p]),
+      .o_link_rd_lossless(link_rd_lossless[p]),
       .i_link_rd_rsp  (link_rd_rsp[p]),
       .i_link_rd_data (link_rd_data),
       .o_rd_valid     (rd_valid[p]),

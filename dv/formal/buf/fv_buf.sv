@@ -42,7 +42,8 @@ module fv_buf
     input logic  [NUM_PORTS-1:0] i_rel_valid,
     input cell_t [NUM_PORTS-1:0] i_rel_cell,
     input logic  [NUM_PORTS-1:0] i_link_rd_valid,
-    input cell_t [NUM_PORTS-1:0] i_link_rd_cell
+    input cell_t [NUM_PORTS-1:0] i_link_rd_cell,
+    input logic  [NUM_PORTS-1:0] i_link_rd_lossless
 );
 
   localparam int ADDR_W = $clog2(NUM_CELLS);
@@ -90,43 +91,45 @@ module fv_buf
       .NUM_PORTS(NUM_PORTS),
       .NUM_CELLS(NUM_CELLS)
   ) u_dut (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_alloc_valid   (i_alloc_valid),
-      .i_alloc         (i_alloc),
-      .o_cell_rsp_valid(cell_rsp_valid),
-      .o_cell_rsp      (cell_rsp),
-      .i_wr_valid      ('0),
-      .o_wr_ready      (wr_ready),
-      .i_wr_req        ('0),
-      .o_fin_ready     (o_fin_ready),
-      .i_meta_wr_valid (1'b0),
-      .i_meta_wr_cell  ('0),
-      .i_meta_wr       ('0),
-      .i_fin_valid     (i_fin_valid),
-      .i_fin_cell      (i_fin_cell),
-      .i_fin_entry     (fin_entry),
-      .i_meta_rd_valid ('0),
-      .o_meta_rd_ready (meta_rd_ready),
-      .i_meta_rd_cell  ('0),
-      .o_meta_rd_rsp   (meta_rd_rsp),
-      .o_meta_rd_data  (meta_rd_data),
-      .i_link_rd_valid (i_link_rd_valid),
-      .o_link_rd_ready (link_rd_ready),
-      .i_link_rd_cell  (i_link_rd_cell),
-      .o_link_rd_rsp   (link_rd_rsp),
-      .o_link_rd_data  (link_rd_data),
-      .i_rd_valid      ('0),
-      .o_rd_ready      (rd_ready),
-      .i_rd_req        ('0),
-      .o_rd_rsp        (rd_rsp),
-      .o_rd_data       (rd_data),
-      .i_rel_valid     (i_rel_valid),
-      .o_rel_ready     (rel_ready),
-      .i_rel_cell      (i_rel_cell),
-      .o_credit_valid  (credit_valid),
-      .o_credit        (credit),
-      .o_free_cells    (free_cells)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_alloc_valid     (i_alloc_valid),
+      .i_alloc           (i_alloc),
+      .o_cell_rsp_valid  (cell_rsp_valid),
+      .o_cell_rsp        (cell_rsp),
+      .i_wr_valid        ('0),
+      .o_wr_ready        (wr_ready),
+      .i_wr_req          ('0),
+      .o_fin_ready       (o_fin_ready),
+      .i_meta_wr_valid   (1'b0),
+      .i_meta_wr_cell    ('0),
+      .i_meta_wr         ('0),
+      .i_fin_valid       (i_fin_valid),
+      .i_fin_cell        (i_fin_cell),
+      .i_fin_entry       (fin_entry),
+      .i_meta_rd_valid   ('0),
+      .o_meta_rd_ready   (meta_rd_ready),
+      .i_meta_rd_cell    ('0),
+      .i_meta_rd_lossless('0),
+      .o_meta_rd_rsp     (meta_rd_rsp),
+      .o_meta_rd_data    (meta_rd_data),
+      .i_link_rd_valid   (i_link_rd_valid),
+      .o_link_rd_ready   (link_rd_ready),
+      .i_link_rd_cell    (i_link_rd_cell),
+      .i_link_rd_lossless(i_link_rd_lossless),
+      .o_link_rd_rsp     (link_rd_rsp),
+      .o_link_rd_data    (link_rd_data),
+      .i_rd_valid        ('0),
+      .o_rd_ready        (rd_ready),
+      .i_rd_req          ('0),
+      .o_rd_rsp          (rd_rsp),
+      .o_rd_data         (rd_data),
+      .i_rel_valid       (i_rel_valid),
+      .o_rel_ready       (rel_ready),
+      .i_rel_cell        (i_rel_cell),
+      .o_credit_valid    (credit_valid),
+      .o_credit          (credit),
+      .o_free_cells      (free_cells)
   );
 
   // Cells going back, and frames whose count reached zero, seen inside
@@ -476,6 +479,7 @@ module fv_buf
   cell_t [NUM_PORTS-1:0] rel_wait_cell_r;
   logic  [NUM_PORTS-1:0] link_wait_r;
   cell_t [NUM_PORTS-1:0] link_wait_cell_r;
+  logic  [NUM_PORTS-1:0] link_wait_lossless_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -488,8 +492,9 @@ module fv_buf
   end
 
   always_ff @(posedge i_clk) begin
-    rel_wait_cell_r  <= i_rel_cell;
+    rel_wait_cell_r <= i_rel_cell;
     link_wait_cell_r <= i_link_rd_cell;
+    link_wait_lossless_r <= i_link_rd_lossless;
   end
 
   always_comb begin
@@ -499,7 +504,8 @@ module fv_buf
           assume (i_rel_valid[p] && (i_rel_cell[p] == rel_wait_cell_r[p]));
         end
         if (link_wait_r[p]) begin
-          assume (i_link_rd_valid[p] && (i_link_rd_cell[p] == link_wait_cell_r[p]));
+          assume (i_link_rd_valid[p] && (i_link_rd_cell[p] == link_wait_cell_r[p]) &&
+                  (i_link_rd_lossless[p] == link_wait_lossless_r[p]));
         end
         if (i_rel_valid[p]) begin
           assume (32'(i_rel_cell[p]) < NUM_CELLS);

@@ -53,8 +53,10 @@ module tb_buf;
   rc_entry_t                   fin_entry = '0;
   logic        [NUM_PORTS-1:0] meta_rd_valid = '0;
   cell_t       [NUM_PORTS-1:0] meta_rd_cell = '0;
+  logic        [NUM_PORTS-1:0] meta_rd_lossless = '0;
   logic        [NUM_PORTS-1:0] link_rd_valid = '0;
   cell_t       [NUM_PORTS-1:0] link_rd_cell = '0;
+  logic        [NUM_PORTS-1:0] link_rd_lossless = '0;
   logic        [NUM_PORTS-1:0] rd_valid = '0;
   rd_req_t     [NUM_PORTS-1:0] rd_req = '0;
   logic        [NUM_PORTS-1:0] rel_valid = '0;
@@ -83,43 +85,45 @@ module tb_buf;
       .NUM_PORTS(NUM_PORTS),
       .NUM_CELLS(NUM_CELLS)
   ) dut (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_alloc_valid   (alloc_valid),
-      .i_alloc         (alloc),
-      .o_cell_rsp_valid(cell_rsp_valid),
-      .o_cell_rsp      (cell_rsp),
-      .i_wr_valid      (wr_valid),
-      .o_wr_ready      (wr_ready),
-      .i_wr_req        (wr_req),
-      .o_fin_ready     (fin_ready),
-      .i_meta_wr_valid (meta_wr_valid),
-      .i_meta_wr_cell  (meta_wr_cell),
-      .i_meta_wr       (meta_wr),
-      .i_fin_valid     (fin_valid),
-      .i_fin_cell      (fin_cell),
-      .i_fin_entry     (fin_entry),
-      .i_meta_rd_valid (meta_rd_valid),
-      .o_meta_rd_ready (meta_rd_ready),
-      .i_meta_rd_cell  (meta_rd_cell),
-      .o_meta_rd_rsp   (meta_rd_rsp),
-      .o_meta_rd_data  (meta_rd_data),
-      .i_link_rd_valid (link_rd_valid),
-      .o_link_rd_ready (link_rd_ready),
-      .i_link_rd_cell  (link_rd_cell),
-      .o_link_rd_rsp   (link_rd_rsp),
-      .o_link_rd_data  (link_rd_data),
-      .i_rd_valid      (rd_valid),
-      .o_rd_ready      (rd_ready),
-      .i_rd_req        (rd_req),
-      .o_rd_rsp        (rd_rsp),
-      .o_rd_data       (rd_data),
-      .i_rel_valid     (rel_valid),
-      .o_rel_ready     (rel_ready),
-      .i_rel_cell      (rel_cell),
-      .o_credit_valid  (credit_valid),
-      .o_credit        (credit),
-      .o_free_cells    (free_cells)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_alloc_valid     (alloc_valid),
+      .i_alloc           (alloc),
+      .o_cell_rsp_valid  (cell_rsp_valid),
+      .o_cell_rsp        (cell_rsp),
+      .i_wr_valid        (wr_valid),
+      .o_wr_ready        (wr_ready),
+      .i_wr_req          (wr_req),
+      .o_fin_ready       (fin_ready),
+      .i_meta_wr_valid   (meta_wr_valid),
+      .i_meta_wr_cell    (meta_wr_cell),
+      .i_meta_wr         (meta_wr),
+      .i_fin_valid       (fin_valid),
+      .i_fin_cell        (fin_cell),
+      .i_fin_entry       (fin_entry),
+      .i_meta_rd_valid   (meta_rd_valid),
+      .o_meta_rd_ready   (meta_rd_ready),
+      .i_meta_rd_cell    (meta_rd_cell),
+      .i_meta_rd_lossless(meta_rd_lossless),
+      .o_meta_rd_rsp     (meta_rd_rsp),
+      .o_meta_rd_data    (meta_rd_data),
+      .i_link_rd_valid   (link_rd_valid),
+      .o_link_rd_ready   (link_rd_ready),
+      .i_link_rd_cell    (link_rd_cell),
+      .i_link_rd_lossless(link_rd_lossless),
+      .o_link_rd_rsp     (link_rd_rsp),
+      .o_link_rd_data    (link_rd_data),
+      .i_rd_valid        (rd_valid),
+      .o_rd_ready        (rd_ready),
+      .i_rd_req          (rd_req),
+      .o_rd_rsp          (rd_rsp),
+      .o_rd_data         (rd_data),
+      .i_rel_valid       (rel_valid),
+      .o_rel_ready       (rel_ready),
+      .i_rel_cell        (rel_cell),
+      .o_credit_valid    (credit_valid),
+      .o_credit          (credit),
+      .o_free_cells      (free_cells)
   );
 
   // Random numbers, own generator so every simulator gives the same run
@@ -421,6 +425,8 @@ module tb_buf;
   logic [NUM_PORTS-1:0] acc_rel = '0;
   int rel_stalls;
   int fin_stalls;
+  // Bank of the write taken in the cycle before, -1 for none
+  int last_write_bank = -1;
 
   function automatic void agents_reset();
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -633,7 +639,8 @@ module tb_buf;
         EA_META: begin
           if (!meta_rd_valid[d] && chance(req_pct)) begin
             meta_rd_valid[d] = 1'b1;
-            meta_rd_cell[d]  = fr_cells[id][0];
+            meta_rd_cell[d] = fr_cells[id][0];
+            meta_rd_lossless[d] = fr_lossless[id];
           end
         end
         EA_WORDS: begin
@@ -643,7 +650,8 @@ module tb_buf;
                   req_pct
               )) begin
             link_rd_valid[d] = 1'b1;
-            link_rd_cell[d]  = ea_cells[d][ea_links[d]];
+            link_rd_cell[d] = ea_cells[d][ea_links[d]];
+            link_rd_lossless[d] = fr_lossless[id];
           end
           if (!rd_valid[d] && (ea_word[d] < words) &&
               ((ea_word[d] / WORDS_PER_CELL) < ea_known[d]) && (ea_out[d] < max_out) &&
@@ -778,27 +786,51 @@ module tb_buf;
     end
   endfunction
 
-  // Transfers that the coming edge takes
+  // Transfers that the coming edge takes. A word read uses its bank in the
+  // cycle of its ready and a write in the cycle after, so reads see the words
+  // of writes with an earlier ready only.
   function automatic void handshake();
+    int read_word;
+    int read_bank;
+    int write_bank;
+    int addr;
     check((wr_ready & ~wr_valid) == '0, "write ready without valid");
     check((rd_ready & ~rd_valid) == '0, "read ready without valid");
     check((rel_ready & ~rel_valid) == '0, "release ready without valid");
+    read_word  = -1;
+    read_bank  = -1;
+    write_bank = -1;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (wr_valid[p] && wr_ready[p]) begin
-        acc_wr[p] = 1'b1;
-        mem[int'(wr_req[p].cell_id)*WORDS_PER_CELL+int'(wr_req[p].word)] = wr_req[p].data;
-        if (agents_on && (ia_state[p] == 1)) begin
-          void'(ia_wq[p].pop_front());
-        end
-      end
       if (rd_valid[p] && rd_ready[p]) begin
         acc_rd[p] = 1'b1;
-        exp_rd[p].push_back(mem[int'(rd_req[p].cell_id)*WORDS_PER_CELL+int'(rd_req[p].word)]);
+        addr = int'(rd_req[p].cell_id) * WORDS_PER_CELL + int'(rd_req[p].word);
+        if (read_word < 0) begin
+          read_word = addr;
+          read_bank = int'(rd_req[p].cell_id[0]);
+        end
+        check(addr == read_word, "two words read in one cycle");
+        exp_rd[p].push_back(mem[addr]);
         if (agents_on && (ea_state[p] == EA_WORDS)) begin
           ea_word[p]++;
           ea_out[p]++;
         end
       end
+    end
+    check(!((read_bank >= 0) && (read_bank == last_write_bank)), $sformatf(
+          "read and write in bank %0d in one bank cycle", read_bank));
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (wr_valid[p] && wr_ready[p]) begin
+        acc_wr[p] = 1'b1;
+        check(write_bank < 0, "two writes taken in one cycle");
+        write_bank = int'(wr_req[p].cell_id[0]);
+        mem[int'(wr_req[p].cell_id)*WORDS_PER_CELL+int'(wr_req[p].word)] = wr_req[p].data;
+        if (agents_on && (ia_state[p] == 1)) begin
+          void'(ia_wq[p].pop_front());
+        end
+      end
+    end
+    last_write_bank = write_bank;
+    for (int p = 0; p < NUM_PORTS; p++) begin
       if (meta_rd_valid[p] && meta_rd_ready[p]) begin
         acc_meta[p] = 1'b1;
         exp_meta[p].push_back(meta_m[meta_rd_cell[p]]);
@@ -871,6 +903,8 @@ module tb_buf;
     #1;
     if (rst_n) begin
       handshake();
+    end else begin
+      last_write_bank = -1;
     end
     ->ev_done;
   end
@@ -1144,6 +1178,214 @@ module tb_buf;
     end_test();
   endtask
 
+  // Metadata and link reads of four ports raised in one cycle, one of each
+  // lossless
+  task automatic test_lossless_table_first();
+    int ids[4];
+    start_test("lossless_table_first");
+    for (int k = 0; k < 4; k++) begin
+      make_frame(k, 2, 1, 1'b0, 1'(k), 1'b1, ids[k]);
+    end
+    idle(2);
+    begin_cycle();
+    for (int p = 1; p <= 4; p++) begin
+      meta_rd_valid[p] = 1'b1;
+      meta_rd_cell[p] = fr_cells[ids[p-1]][0];
+      meta_rd_lossless[p] = (p == 4);
+      link_rd_valid[p] = 1'b1;
+      link_rd_cell[p] = fr_cells[ids[p-1]][0];
+      link_rd_lossless[p] = (p == 2);
+    end
+    end_cycle();
+    idle(READY_LAT);
+    check(acc_meta == NUM_PORTS'(1 << 4), $sformatf(
+          "lossless metadata read not first, took %b", acc_meta));
+    check(acc_link == NUM_PORTS'(1 << 2), $sformatf(
+          "lossless link read not first, took %b", acc_link));
+    idle(12);
+    check((meta_rd_valid == '0) && (link_rd_valid == '0), "table reads left waiting");
+    check((exp_meta[4].size() == 0) && (exp_link[2].size() == 0), "table reads not answered");
+    meta_rd_lossless = '0;
+    link_rd_lossless = '0;
+    begin_cycle();
+    for (int p = 1; p <= 4; p++) begin
+      rel_valid[p] = 1'b1;
+      rel_cell[p]  = fr_cells[ids[p-1]][0];
+    end
+    end_cycle();
+    for (int k = 0; k < 4; k++) begin
+      wait_credit(ids[k]);
+    end
+    idle(4);
+    check_empty();
+    end_test();
+  endtask
+
+  // One port raises the metadata read and the first word read of a lossless
+  // frame's head cell together, while eight ports do the same for best-effort
+  // frames in the same bank
+  task automatic test_head_read_together();
+    int ids[NUM_PORTS];
+    int meta_seen_at;
+    int word_seen_at;
+    int last;
+    last = NUM_PORTS - 1;
+    start_test("head_read_together");
+    for (int p = 1; p <= last; p++) begin
+      make_frame(p, 1, 1, p == last, 1'b0, 1'b1, ids[p]);
+      check(fr_cells[ids[p]][0][0] == 1'b0, "frame not in bank 0");
+    end
+    idle(2);
+    begin_cycle();
+    for (int p = 1; p <= last; p++) begin
+      meta_rd_valid[p] = 1'b1;
+      meta_rd_cell[p] = fr_cells[ids[p]][0];
+      meta_rd_lossless[p] = (p == last);
+      rd_valid[p] = 1'b1;
+      rd_req[p].cell_id = fr_cells[ids[p]][0];
+      rd_req[p].word = '0;
+      rd_req[p].lossless = (p == last);
+    end
+    end_cycle();
+    idle(READY_LAT);
+    check(acc_meta == NUM_PORTS'(1 << last), $sformatf("metadata read took %b", acc_meta));
+    check(acc_rd == NUM_PORTS'(1 << last), $sformatf("word read took %b", acc_rd));
+    meta_seen_at = 0;
+    word_seen_at = 0;
+    for (int i = 1; i <= 6; i++) begin
+      begin_cycle();
+      if ((meta_seen_at == 0) && meta_rd_rsp[last]) meta_seen_at = i;
+      if ((word_seen_at == 0) && rd_rsp[last]) word_seen_at = i;
+      end_cycle();
+    end
+    check(meta_seen_at == TABLE_RSP_LAT, $sformatf(
+          "metadata answer %0d cycles after the ready, expected %0d", meta_seen_at, TABLE_RSP_LAT));
+    check(word_seen_at == WORD_RSP_LAT, $sformatf(
+          "word answer %0d cycles after the ready, expected %0d", word_seen_at, WORD_RSP_LAT));
+    for (int i = 0; (i < 60) && ((rd_valid != '0) || (meta_rd_valid != '0)); i++) begin
+      begin_cycle();
+      end_cycle();
+    end
+    idle(6);
+    check((rd_valid == '0) && (meta_rd_valid == '0), "reads left waiting");
+    meta_rd_lossless = '0;
+    begin_cycle();
+    for (int p = 1; p <= last; p++) begin
+      rel_valid[p] = 1'b1;
+      rel_cell[p]  = fr_cells[ids[p]][0];
+    end
+    end_cycle();
+    for (int p = 1; p <= last; p++) begin
+      wait_credit(ids[p]);
+    end
+    idle(4);
+    check_empty();
+    end_test();
+  endtask
+
+  // Best-effort reads and writes of bank 0 from every port but the last, which
+  // raises a lossless write or read of bank 0 now and then. A lossless write is
+  // never held back by the reads, and a lossless read waits at most one cycle
+  // for the write picked before it.
+  task automatic test_class_across_sides();
+    localparam int RUN = 160;
+    int ids[NUM_PORTS];
+    int last;
+    int raised_at;
+    int next_raise;
+    int waited;
+    bit is_write;
+    int lossless_writes;
+    int lossless_reads;
+    int held_reads;
+    last = NUM_PORTS - 1;
+    start_test("class_across_sides");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      make_frame(p, 1, 1, 1'b0, 1'b0, 1'b1, ids[p]);
+      check(fr_cells[ids[p]][0][0] == 1'b0, "frame not in bank 0");
+    end
+    idle(2);
+    raised_at = -1;
+    next_raise = 8;
+    is_write = 1'b0;
+    lossless_writes = 0;
+    lossless_reads = 0;
+    held_reads = 0;
+    for (int i = 0; i < RUN; i++) begin
+      begin_cycle();
+      for (int p = 0; p < last; p++) begin
+        if (!wr_valid[p]) begin
+          wr_valid[p] = 1'b1;
+          wr_req[p].cell_id = fr_cells[ids[p]][0];
+          wr_req[p].word = WORD_IDX_W'(rnd_range(0, 3));
+          wr_req[p].lossless = 1'b0;
+          wr_req[p].data = rnd_word();
+        end
+        if (!rd_valid[p]) begin
+          rd_valid[p] = 1'b1;
+          rd_req[p].cell_id = fr_cells[ids[(p+1)%last]][0];
+          rd_req[p].word = WORD_IDX_W'(rnd_range(0, 3));
+          rd_req[p].lossless = 1'b0;
+        end
+      end
+      if ((raised_at < 0) && (i == next_raise) && (i < RUN - 10)) begin
+        raised_at = i;
+        is_write  = !is_write;
+        if (is_write) begin
+          wr_valid[last] = 1'b1;
+          wr_req[last].cell_id = fr_cells[ids[last]][0];
+          wr_req[last].word = WORD_IDX_W'(rnd_range(0, 3));
+          wr_req[last].lossless = 1'b1;
+          wr_req[last].data = rnd_word();
+        end else begin
+          rd_valid[last] = 1'b1;
+          rd_req[last].cell_id = fr_cells[ids[0]][0];
+          rd_req[last].word = WORD_IDX_W'(rnd_range(0, 3));
+          rd_req[last].lossless = 1'b1;
+        end
+      end
+      end_cycle();
+      if ((raised_at >= 0) && (is_write ? acc_wr[last] : acc_rd[last])) begin
+        waited = i - raised_at;
+        if (is_write) begin
+          lossless_writes++;
+          check(waited == READY_LAT, $sformatf(
+                "lossless write ready %0d cycles after it was raised", waited));
+        end else begin
+          lossless_reads++;
+          if (waited > READY_LAT) held_reads++;
+          check(waited <= READY_LAT + 1, $sformatf(
+                "lossless read ready %0d cycles after it was raised", waited));
+        end
+        raised_at  = -1;
+        next_raise = i + rnd_range(1, 4);
+      end
+    end
+    for (
+        int i = 0; (i < 50) && ((rd_valid & ~acc_rd) != '0 || (wr_valid & ~acc_wr) != '0); i++
+    ) begin
+      begin_cycle();
+      end_cycle();
+    end
+    idle(6);
+    $display("tb_buf: %0d lossless writes, %0d lossless reads, %0d of them held one cycle",
+             lossless_writes, lossless_reads, held_reads);
+    check((lossless_writes >= 5) && (lossless_reads >= 5), "too few lossless requests");
+    check(held_reads > 0, "no lossless read met a write in its bank");
+    begin_cycle();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rel_valid[p] = 1'b1;
+      rel_cell[p]  = fr_cells[ids[p]][0];
+    end
+    end_cycle();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      wait_credit(ids[p]);
+    end
+    idle(4);
+    check_empty();
+    end_test();
+  endtask
+
   task automatic test_one_read_many_ports();
     int id;
     int seen_at;
@@ -1297,26 +1539,25 @@ module tb_buf;
     end_test();
   endtask
 
-  // Every port writes and reads bank 0 in every cycle
+  // Every port writes and reads bank 0 in every cycle. A read uses the bank
+  // in the cycle of its ready and a write in the cycle after its ready.
   task automatic test_bank_alternation();
+    localparam int RUN = 200;
     int ids[NUM_PORTS];
     int reads;
     int writes;
-    int both;
-    int none;
-    int run;
+    int idle_cycles;
+    bit read_at[RUN];
+    bit write_at[RUN];
     start_test("bank_alternation");
     for (int p = 0; p < NUM_PORTS; p++) begin
       make_frame(p, 1, 1, 1'b0, 1'b0, 1'b1, ids[p]);
       check(fr_cells[ids[p]][0][0] == 1'b0, "frame not in bank 0");
     end
     idle(2);
-    reads = 0;
+    reads  = 0;
     writes = 0;
-    both = 0;
-    none = 0;
-    run = 200;
-    for (int i = 0; i < run; i++) begin
+    for (int i = 0; i < RUN; i++) begin
       begin_cycle();
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (!wr_valid[p]) begin
@@ -1334,11 +1575,16 @@ module tb_buf;
         end
       end
       end_cycle();
-      if (acc_rd != '0) reads++;
-      if (acc_wr != '0) writes++;
-      if ((acc_rd != '0) && (acc_wr != '0)) both++;
-      // The first handshakes come READY_LAT cycles after the first requests
-      if ((i >= READY_LAT) && (acc_rd == '0) && (acc_wr == '0)) none++;
+      read_at[i]  = (acc_rd != '0);
+      write_at[i] = (acc_wr != '0);
+      if (read_at[i]) reads++;
+      if (write_at[i]) writes++;
+    end
+    // The first handshakes come READY_LAT cycles after the first requests.
+    // Two users of one bank cycle are caught in every test by handshake().
+    idle_cycles = 0;
+    for (int i = READY_LAT; i < RUN; i++) begin
+      if (!read_at[i] && !write_at[i-1]) idle_cycles++;
     end
     for (
         int i = 0; (i < 50) && ((rd_valid & ~acc_rd) != '0 || (wr_valid & ~acc_wr) != '0); i++
@@ -1347,10 +1593,9 @@ module tb_buf;
       end_cycle();
     end
     idle(6);
-    $display("tb_buf: bank alternation %0d reads, %0d writes in %0d cycles", reads, writes, run);
-    check(both == 0, "read and write in one bank in one cycle");
-    check(none == 0, "idle cycle with both sides waiting");
-    check((reads >= run / 2 - 1) && (writes >= run / 2 - 1), "one side starved");
+    $display("tb_buf: bank alternation %0d reads, %0d writes in %0d cycles", reads, writes, RUN);
+    check(idle_cycles == 0, $sformatf("%0d idle bank cycles with both sides waiting", idle_cycles));
+    check((reads >= RUN / 2 - 1) && (writes >= RUN / 2 - 1), "one side starved");
     begin_cycle();
     for (int p = 0; p < NUM_PORTS; p++) begin
       rel_valid[p] = 1'b1;
@@ -1573,6 +1818,9 @@ module tb_buf;
 
     test_first_cycle_after_reset();
     test_lossless_read_first();
+    test_lossless_table_first();
+    test_head_read_together();
+    test_class_across_sides();
     test_one_read_many_ports();
     test_multicast_release();
     test_fin_count_zero();
