@@ -191,17 +191,18 @@ flop. No ready or response of the unit depends on an input of the same cycle,
 and an input passes at most a few gates before its first flop, because the
 unit is placed on a die of 4.2 mm and its ports see long wires. A requester
 still holds valid and request until ready. The write data is the exception:
-only the word address and class wait in a flop. The write grant and the bank
-request are held one more cycle in flops, and the data is taken from the port
-in that cycle, which is the cycle of its ready. The select of the ten ports'
-data therefore starts at a flop rather than at the end of the pick. A word
-read goes from its pick straight into the bank request flops, so it uses its
-bank one cycle before a write picked in the same cycle would. The read data
-and its response flag then pass the per-bank capture flops and one more flop
-after the bank select, which drives ``o_rd_data`` and ``o_rd_rsp`` and should
-be placed at the output pins. The finish waits one cycle in a flop inside the
-reference counts before it enters their pipeline, so ``i_fin_valid`` reaches
-nothing else.
+only the word address and class wait in a flop. The write grants and the bank
+requests are held one more cycle in flops, and the data is taken from the
+port in that cycle, which is the cycle of its ready. Each bank has its own
+write lane with its own select of the ten ports' data and its own data flop,
+and the select starts at the lane's grant flop rather than at the end of the
+pick. A word read goes from its pick straight into the bank request flops, so
+it uses its bank one cycle before a write picked in the same cycle would. The
+read data and its response flag then pass the per-bank capture flops and one
+more flop after the bank select, which drives ``o_rd_data`` and ``o_rd_rsp``
+and should be placed at the output pins. The finish waits one cycle in a flop
+inside the reference counts before it enters their pipeline, so
+``i_fin_valid`` reaches nothing else.
 
 The table gives the timing at the ports of ``kf_buf_mgr``, which the unit
 testbench holds the RTL to.
@@ -217,6 +218,9 @@ testbench holds the RTL to.
    * - Next request of the same port after a ready in cycle r
      - Raised in r + 1 at the earliest, so a port gets at most one transfer
        every three cycles on each request port
+   * - Word writes of both banks waiting in their flops in cycle t, with no
+       read kept on either bank
+     - One write of each bank picked in t, two readies in t + 1
    * - Word read with ``ready`` in cycle r
      - Uses its bank in cycle r. Response flag and data in r + 3
    * - Metadata or link read with ``ready`` in cycle r
@@ -235,31 +239,54 @@ testbench holds the RTL to.
        It enters the count pipeline in t + 1, and a finish with no
        destination queues the frame for the free engine in t + 4
 
+A port holds one word write at a time, so its words are written in the
+order it raises them, and a frame's descriptor, which the port sends after
+the ready of its last word, never overtakes one of its words.
+
+Lossless reads (``i_meta_rd_lossless``, ``i_link_rd_lossless`` and the
+class bit of the word read, valid with the request) of the metadata table,
+the link table and the banks are picked oldest first, by the cycle in which
+the request entered its flop. Requests that entered in one cycle go in port
+order, lowest first, which is the same order in all three arbiters. Best-effort reads are picked round
+robin, and only when no lossless read can be picked. One read serves every
+flopped read of the picked cell (or word) at once. Because a metadata read
+and a word read raised together enter their flops together, a port that wins
+the metadata read among lossless readers also comes ahead of the younger
+ones in the word reads. For example, when ports 6, 1 and 4 raise lossless
+metadata reads in cycles t, t + 1 and t + 1, with eight best-effort readers
+waiting, the metadata reads are ready in t + 2, t + 3 and t + 4 in the order
+6, 1, 4, and the word reads raised with them come in the same order. The
+free engine's link reads count as best effort.
+
 A metadata read and a word read raised together by one port are picked in
 the same cycle when nothing of their class is ahead of them, because they
 use different RAMs and different arbiters. The word of a frame's head cell
 then arrives one cycle after its metadata.
 
-Each cycle the word arbiter picks one read and one write, and these use
-their banks one cycle apart. The read may take either bank except that of
-the write picked in the cycle before, which uses its bank in the same cycle
-as this read. When reads are held back that way, the write picked now is
-steered to the other bank, so they get their bank in the next cycle. The one
-exception is a bank for which lossless writes wait and only best-effort
-reads, where the writes keep the bank. A write that was left waiting is
-picked in the next cycle, because no write holds a bank then, so reads and
-writes that want one bank take turns. Within each side, requests are picked
-lossless first and round robin within each class, and one read serves every
-flopped read of the picked word at once. A best-effort read therefore never
-holds back a lossless write, and a lossless read waits at most for the one
-write picked before it.
+Each cycle the word arbiter picks at most one read and one write per bank.
+The writes picked in one cycle use their banks together with the read picked
+in the next cycle, so that read takes a bank without a write. Before it picks
+the writes, the arbiter keeps at most one bank free for the next read:
 
-The metadata and link tables pick their flopped reads lossless first
-(``i_meta_rd_lossless``, ``i_link_rd_lossless``, valid with the request)
-and round robin within each class, like the word reads. The free engine's
-link reads count as best effort. For example, when eight ports with
-best-effort frames and one port with a lossless frame raise metadata reads
-in one cycle, the lossless read is picked first and answered in t + 4.
+#. If a lossless read is left waiting after this cycle's pick, the bank of
+   the oldest such read is kept. That read is then picked in the next cycle,
+   because later requests are younger.
+#. Otherwise, if best-effort reads are left waiting, one bank with waiting
+   best-effort reads is kept: the bank other than that of the read picked
+   now (or last picked, when none is picked now) when both banks have some.
+   The bank is not kept when the read picked now takes it, so reads and
+   writes that want one bank take turns. It is not kept either when a
+   lossless write waits for it, unless the bank went to lossless writes in
+   this way in the cycle before.
+
+Within each bank, writes are picked lossless first and round robin within
+each class. A lossless read therefore waits only for older lossless reads
+and at most one cycle for a write picked before it was seen. A best-effort
+read never sees its bank given to lossless writes twice in a row, so while
+lossless writes and best-effort reads both want one bank, the reads get at
+least one of every three cycles of that bank. When only best-effort traffic
+wants a bank, reads and writes alternate on it. With no read waiting, both
+banks write in every cycle.
 
 The reference counts take a release only in a cycle in which no finish
 leaves the finish flop. The free lists decide their refill read and bypass
@@ -320,7 +347,7 @@ Memories
    * - Cell banks
      - ``kf_ram_1p`` x2
      - 4,096 x 256 each
-     - one write and one read per cycle in opposite banks
+     - two writes, or one write and one read, per cycle in opposite banks
    * - Free lists
      - ``kf_ram_1r1w`` x2
      - 1,024 x 10 each
