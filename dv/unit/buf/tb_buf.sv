@@ -425,8 +425,8 @@ module tb_buf;
   logic [NUM_PORTS-1:0] acc_rel = '0;
   int rel_stalls;
   int fin_stalls;
-  // Bank of the write taken in the cycle before, -1 for none
-  int last_write_bank = -1;
+  // Banks of the writes taken in the cycle before
+  logic [NUM_BANKS-1:0] last_write_banks = '0;
 
   function automatic void agents_reset();
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -788,18 +788,19 @@ module tb_buf;
 
   // Transfers that the coming edge takes. A word read uses its bank in the
   // cycle of its ready and a write in the cycle after, so reads see the words
-  // of writes with an earlier ready only.
+  // of writes with an earlier ready only. Up to two writes are taken in one
+  // cycle, one for each bank.
   function automatic void handshake();
     int read_word;
     int read_bank;
-    int write_bank;
+    logic [NUM_BANKS-1:0] write_banks;
     int addr;
     check((wr_ready & ~wr_valid) == '0, "write ready without valid");
     check((rd_ready & ~rd_valid) == '0, "read ready without valid");
     check((rel_ready & ~rel_valid) == '0, "release ready without valid");
-    read_word  = -1;
-    read_bank  = -1;
-    write_bank = -1;
+    read_word   = -1;
+    read_bank   = -1;
+    write_banks = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (rd_valid[p] && rd_ready[p]) begin
         acc_rd[p] = 1'b1;
@@ -816,20 +817,21 @@ module tb_buf;
         end
       end
     end
-    check(!((read_bank >= 0) && (read_bank == last_write_bank)), $sformatf(
+    check(!((read_bank >= 0) && last_write_banks[read_bank]), $sformatf(
           "read and write in bank %0d in one bank cycle", read_bank));
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (wr_valid[p] && wr_ready[p]) begin
         acc_wr[p] = 1'b1;
-        check(write_bank < 0, "two writes taken in one cycle");
-        write_bank = int'(wr_req[p].cell_id[0]);
+        check(!write_banks[wr_req[p].cell_id[0]], $sformatf(
+              "two writes for bank %0d taken in one cycle", wr_req[p].cell_id[0]));
+        write_banks[wr_req[p].cell_id[0]] = 1'b1;
         mem[int'(wr_req[p].cell_id)*WORDS_PER_CELL+int'(wr_req[p].word)] = wr_req[p].data;
         if (agents_on && (ia_state[p] == 1)) begin
           void'(ia_wq[p].pop_front());
         end
       end
     end
-    last_write_bank = write_bank;
+    last_write_banks = write_banks;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (meta_rd_valid[p] && meta_rd_ready[p]) begin
         acc_meta[p] = 1'b1;
@@ -904,7 +906,7 @@ module tb_buf;
     if (rst_n) begin
       handshake();
     end else begin
-      last_write_bank = -1;
+      last_write_banks = '0;
     end
     ->ev_done;
   end
@@ -1386,6 +1388,420 @@ module tb_buf;
     end_test();
   endtask
 
+  // Ten ports write three cells each, all raised again right after their
+  // ready. In every cycle each bank takes exactly one write when one of its
+  // writes was raised two or more cycles before, a lossless one if any.
+  task automatic test_two_write_lanes();
+    localparam int NCELLS = 3;
+    int ids[NUM_PORTS];
+    int next_word[NUM_PORTS];
+    int raised_at[NUM_PORTS];
+    int total;
+    int written;
+    int cycles;
+    int pairs;
+    bit waiting[NUM_BANKS];
+    bit waiting_lossless[NUM_BANKS];
+    int taken[NUM_BANKS];
+    bit taken_lossless[NUM_BANKS];
+    start_test("two_write_lanes");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      make_frame(p, NCELLS, 1, (p == 3) || (p == 8), 1'(p), 1'b1, ids[p]);
+      next_word[p] = 0;
+      raised_at[p] = -1;
+    end
+    idle(2);
+    total   = NUM_PORTS * NCELLS * WORDS_PER_CELL;
+    written = 0;
+    cycles  = 0;
+    pairs   = 0;
+    while ((written < total) && (cycles < 4 * total)) begin
+      begin_cycle();
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (!wr_valid[p] && (next_word[p] < NCELLS * WORDS_PER_CELL)) begin
+          wr_valid[p] = 1'b1;
+          wr_req[p].cell_id = fr_cells[ids[p]][next_word[p]/WORDS_PER_CELL];
+          wr_req[p].word = WORD_IDX_W'(next_word[p] % WORDS_PER_CELL);
+          wr_req[p].lossless = fr_lossless[ids[p]];
+          wr_req[p].data = rnd_word();
+          raised_at[p] = cyc;
+          next_word[p]++;
+        end
+      end
+      end_cycle();
+      cycles++;
+      // Model: writes raised by cycle - 2 were in their flops at the pick
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        waiting[b] = 1'b0;
+        waiting_lossless[b] = 1'b0;
+        taken[b] = 0;
+        taken_lossless[b] = 1'b0;
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (wr_valid[p] && (raised_at[p] <= cyc - READY_LAT)) begin
+          waiting[wr_req[p].cell_id[0]] = 1'b1;
+          if (wr_req[p].lossless) waiting_lossless[wr_req[p].cell_id[0]] = 1'b1;
+        end
+        if (acc_wr[p]) begin
+          check(raised_at[p] <= cyc - READY_LAT, $sformatf(
+                "write of port %0d ready %0d cycles after it was raised", p, cyc - raised_at[p]));
+          taken[wr_req[p].cell_id[0]]++;
+          if (wr_req[p].lossless) taken_lossless[wr_req[p].cell_id[0]] = 1'b1;
+          written++;
+        end
+      end
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        check(taken[b] == int'(waiting[b]), $sformatf(
+              "bank %0d took %0d writes with writes waiting %0d", b, taken[b], waiting[b]));
+        check(taken_lossless[b] == waiting_lossless[b], $sformatf(
+              "bank %0d lossless write taken %0d with one waiting %0d",
+              b,
+              taken_lossless[b],
+              waiting_lossless[b]
+              ));
+      end
+      if ((taken[0] == 1) && (taken[1] == 1)) pairs++;
+    end
+    $display("tb_buf: two write lanes took %0d words in %0d cycles, %0d cycles with two writes",
+             written, cycles, pairs);
+    check(written == total, "writes left waiting");
+    check(pairs >= total / 4, "two writes in one cycle too rarely");
+    // Read every word back
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int k = 0; k < NCELLS; k++) begin
+        for (int w = 0; w < WORDS_PER_CELL; w++) begin
+          direct_read(p, fr_cells[ids[p]][k], w, 1'b0);
+        end
+      end
+    end
+    idle(6);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      check(exp_rd[p].size() == 0, "word reads not answered");
+    end
+    begin_cycle();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rel_valid[p] = 1'b1;
+      rel_cell[p]  = fr_cells[ids[p]][0];
+    end
+    end_cycle();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      wait_credit(ids[p]);
+    end
+    idle(4);
+    check_empty();
+    end_test();
+  endtask
+
+  // Five ports write lossless words of bank 0 and five read best-effort
+  // words of bank 0, all raised again right after their ready. Bank 0 goes
+  // to writes at most two cycles in a row and is never idle.
+  task automatic test_read_put_off();
+    localparam int RUN = 300;
+    localparam int WRITERS = 5;
+    int ids[NUM_PORTS];
+    bit read_at[RUN];
+    bit write_at[RUN];
+    int reads;
+    int writes;
+    int run;
+    int longest;
+    int idle_cycles;
+    start_test("read_put_off");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      make_frame(p, 1, 1, p < WRITERS, 1'b0, 1'b1, ids[p]);
+      check(fr_cells[ids[p]][0][0] == 1'b0, "frame not in bank 0");
+    end
+    idle(2);
+    for (int i = 0; i < RUN; i++) begin
+      begin_cycle();
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if ((p < WRITERS) && !wr_valid[p]) begin
+          wr_valid[p] = 1'b1;
+          wr_req[p].cell_id = fr_cells[ids[p]][0];
+          wr_req[p].word = WORD_IDX_W'(rnd_range(0, 3));
+          wr_req[p].lossless = 1'b1;
+          wr_req[p].data = rnd_word();
+        end
+        if ((p >= WRITERS) && !rd_valid[p]) begin
+          rd_valid[p] = 1'b1;
+          rd_req[p].cell_id = fr_cells[ids[p]][0];
+          rd_req[p].word = WORD_IDX_W'(rnd_range(0, 3));
+          rd_req[p].lossless = 1'b0;
+        end
+      end
+      end_cycle();
+      read_at[i]  = (acc_rd != '0);
+      write_at[i] = (acc_wr != '0);
+    end
+    // Bank 0 cycle i holds the read ready in i or the write ready in i - 1
+    reads = 0;
+    writes = 0;
+    run = 0;
+    longest = 0;
+    idle_cycles = 0;
+    for (int i = 8; i < RUN; i++) begin
+      if (read_at[i]) begin
+        reads++;
+        run = 0;
+      end else if (write_at[i-1]) begin
+        writes++;
+        run++;
+        if (run > longest) longest = run;
+      end else begin
+        idle_cycles++;
+      end
+    end
+    for (
+        int i = 0; (i < 50) && ((rd_valid & ~acc_rd) != '0 || (wr_valid & ~acc_wr) != '0); i++
+    ) begin
+      begin_cycle();
+      end_cycle();
+    end
+    idle(6);
+    $display("tb_buf: put-off %0d reads, %0d lossless writes, at most %0d writes in a row", reads,
+             writes, longest);
+    check(idle_cycles == 0, $sformatf("%0d idle bank cycles with both sides waiting", idle_cycles));
+    check(longest <= 2, $sformatf("%0d bank cycles in a row went to writes", longest));
+    check(reads >= (RUN - 8) / 3 - 1, "best-effort reads got less than a third of the bank");
+    check(writes >= (RUN - 8) / 2, "lossless writes got too little of the bank");
+    begin_cycle();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rel_valid[p] = 1'b1;
+      rel_cell[p]  = fr_cells[ids[p]][0];
+    end
+    end_cycle();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      wait_credit(ids[p]);
+    end
+    idle(4);
+    check_empty();
+    end_test();
+  endtask
+
+  // Best-effort writes and reads of both banks from eight ports, while port 9
+  // raises a lossless read and port 8 a lossless write now and then, in
+  // either bank. The lossless read waits at most one cycle for a write.
+  task automatic test_lossless_two_lanes();
+    localparam int RUN = 400;
+    int ids[NUM_PORTS];
+    int rd_raised;
+    int wr_raised;
+    int rd_next;
+    int wr_next;
+    int lossless_reads;
+    int lossless_writes;
+    int held_reads;
+    int held_writes;
+    int pairs;
+    start_test("lossless_two_lanes");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      make_frame(p, 2, 1, 1'b0, 1'(p), 1'b1, ids[p]);
+    end
+    idle(2);
+    rd_raised = -1;
+    wr_raised = -1;
+    rd_next = 5;
+    wr_next = 7;
+    lossless_reads = 0;
+    lossless_writes = 0;
+    held_reads = 0;
+    held_writes = 0;
+    pairs = 0;
+    for (int i = 0; i < RUN; i++) begin
+      begin_cycle();
+      for (int p = 0; p < 8; p++) begin
+        if (!wr_valid[p] && chance(70)) begin
+          wr_valid[p] = 1'b1;
+          wr_req[p].cell_id = fr_cells[ids[p]][rnd_range(0, 1)];
+          wr_req[p].word = WORD_IDX_W'(rnd_range(0, 3));
+          wr_req[p].lossless = 1'b0;
+          wr_req[p].data = rnd_word();
+        end
+        if (!rd_valid[p] && chance(70)) begin
+          rd_valid[p] = 1'b1;
+          rd_req[p].cell_id = fr_cells[ids[(p+1)%8]][rnd_range(0, 1)];
+          rd_req[p].word = WORD_IDX_W'(rnd_range(0, 3));
+          rd_req[p].lossless = 1'b0;
+        end
+      end
+      if ((rd_raised < 0) && (i >= rd_next) && (i < RUN - 10)) begin
+        rd_raised = i;
+        rd_valid[9] = 1'b1;
+        rd_req[9].cell_id = fr_cells[ids[rnd_range(0, 7)]][rnd_range(0, 1)];
+        rd_req[9].word = WORD_IDX_W'(rnd_range(0, 3));
+        rd_req[9].lossless = 1'b1;
+      end
+      if ((wr_raised < 0) && (i >= wr_next) && (i < RUN - 10)) begin
+        wr_raised = i;
+        wr_valid[8] = 1'b1;
+        wr_req[8].cell_id = fr_cells[ids[8]][rnd_range(0, 1)];
+        wr_req[8].word = WORD_IDX_W'(rnd_range(0, 3));
+        wr_req[8].lossless = 1'b1;
+        wr_req[8].data = rnd_word();
+      end
+      end_cycle();
+      if ($countones(acc_wr) == 2) pairs++;
+      if ((rd_raised >= 0) && acc_rd[9]) begin
+        lossless_reads++;
+        if (i - rd_raised > READY_LAT) held_reads++;
+        check(i - rd_raised <= READY_LAT + 1, $sformatf(
+              "lossless read ready %0d cycles after it was raised", i - rd_raised));
+        rd_raised = -1;
+        rd_next   = i + rnd_range(1, 3);
+      end
+      // A lossless write waits at most for one cycle of a lossless read
+      if ((wr_raised >= 0) && acc_wr[8]) begin
+        lossless_writes++;
+        if (i - wr_raised > READY_LAT) held_writes++;
+        check(i - wr_raised <= READY_LAT + 1, $sformatf(
+              "lossless write ready %0d cycles after it was raised", i - wr_raised));
+        wr_raised = -1;
+        wr_next   = i + rnd_range(1, 3);
+      end
+    end
+    for (
+        int i = 0; (i < 50) && ((rd_valid & ~acc_rd) != '0 || (wr_valid & ~acc_wr) != '0); i++
+    ) begin
+      begin_cycle();
+      end_cycle();
+    end
+    idle(6);
+    $display(
+        "tb_buf: %0d lossless reads (%0d held), %0d lossless writes (%0d held), %0d double writes",
+        lossless_reads, held_reads, lossless_writes, held_writes, pairs);
+    check((lossless_reads >= 40) && (lossless_writes >= 40), "too few lossless requests");
+    check(held_reads > 0, "no lossless read met a write in its bank");
+    check(pairs > 0, "no cycle took two writes");
+    begin_cycle();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rel_valid[p] = 1'b1;
+      rel_cell[p]  = fr_cells[ids[p]][0];
+    end
+    end_cycle();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      wait_credit(ids[p]);
+    end
+    idle(4);
+    check_empty();
+    end_test();
+  endtask
+
+  // Lossless metadata, link and word reads raised by port 5, then 2 and 7
+  // together, then 0, while six best-effort readers wait. Each arbiter serves
+  // them oldest first, ties by port, one per cycle, and all three in the
+  // same order. Round robin from above port 5 would take 7 before 2.
+  task automatic test_oldest_first();
+    localparam int NUM_LOSSLESS = 4;
+    int ids[NUM_PORTS];
+    int raise_at[NUM_PORTS];
+    int order[NUM_LOSSLESS];
+    int expect_at[NUM_PORTS];
+    int meta_at[NUM_PORTS];
+    int link_at[NUM_PORTS];
+    int word_at[NUM_PORTS];
+    int lossless_port[NUM_LOSSLESS];
+    int prev;
+    int tmp;
+    int t0;
+    start_test("oldest_first");
+    lossless_port = '{5, 2, 7, 0};
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      make_frame(p, 2, 1, 1'b0, 1'(p), 1'b1, ids[p]);
+      raise_at[p]  = 0;
+      expect_at[p] = -1;
+      meta_at[p]   = -1;
+      link_at[p]   = -1;
+      word_at[p]   = -1;
+    end
+    raise_at[5] = 0;
+    raise_at[2] = 1;
+    raise_at[7] = 1;
+    raise_at[0] = 2;
+    // Model: order by raise cycle, then by port, one ready a cycle
+    order = lossless_port;
+    for (int a = 0; a < NUM_LOSSLESS; a++) begin
+      for (int b = a + 1; b < NUM_LOSSLESS; b++) begin
+        if ((raise_at[order[b]] < raise_at[order[a]]) ||
+            ((raise_at[order[b]] == raise_at[order[a]]) && (order[b] < order[a]))) begin
+          tmp = order[a];
+          order[a] = order[b];
+          order[b] = tmp;
+        end
+      end
+    end
+    prev = -1;
+    for (int k = 0; k < NUM_LOSSLESS; k++) begin
+      expect_at[order[k]] = (raise_at[order[k]] + READY_LAT > prev + 1) ?
+          raise_at[order[k]] + READY_LAT : prev + 1;
+      prev = expect_at[order[k]];
+    end
+    idle(2);
+    t0 = cyc + 1;
+    for (int i = 0; i < 40; i++) begin
+      begin_cycle();
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (raise_at[p] == i) begin
+          meta_rd_valid[p] = 1'b1;
+          meta_rd_cell[p] = fr_cells[ids[p]][0];
+          meta_rd_lossless[p] = (expect_at[p] >= 0);
+          link_rd_valid[p] = 1'b1;
+          link_rd_cell[p] = fr_cells[ids[p]][0];
+          link_rd_lossless[p] = (expect_at[p] >= 0);
+          rd_valid[p] = 1'b1;
+          rd_req[p].cell_id = fr_cells[ids[p]][0];
+          rd_req[p].word = '0;
+          rd_req[p].lossless = (expect_at[p] >= 0);
+        end
+      end
+      end_cycle();
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (acc_meta[p]) meta_at[p] = cyc - t0;
+        if (acc_link[p]) link_at[p] = cyc - t0;
+        if (acc_rd[p]) word_at[p] = cyc - t0;
+      end
+    end
+    for (int k = 0; k < NUM_LOSSLESS; k++) begin
+      int p;
+      p = order[k];
+      check(meta_at[p] == expect_at[p], $sformatf(
+            "lossless metadata read of port %0d ready at +%0d, expected +%0d",
+            p,
+            meta_at[p],
+            expect_at[p]
+            ));
+      check(
+          link_at[p] == expect_at[p], $sformatf(
+          "lossless link read of port %0d ready at +%0d, expected +%0d", p, link_at[p], expect_at[p]
+          ));
+      check(
+          word_at[p] == expect_at[p], $sformatf(
+          "lossless word read of port %0d ready at +%0d, expected +%0d", p, word_at[p], expect_at[p]
+          ));
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      check((meta_at[p] > prev) || (expect_at[p] >= 0), $sformatf(
+            "best-effort metadata read of port %0d ready before the lossless ones", p));
+      check((meta_at[p] >= 0) && (link_at[p] >= 0) && (word_at[p] >= 0), $sformatf(
+            "reads of port %0d not taken", p));
+    end
+    idle(6);
+    check((exp_meta[order[0]].size() == 0) && (exp_rd[order[0]].size() == 0), "reads not answered");
+    meta_rd_lossless = '0;
+    link_rd_lossless = '0;
+    begin_cycle();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rel_valid[p] = 1'b1;
+      rel_cell[p]  = fr_cells[ids[p]][0];
+    end
+    end_cycle();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      wait_credit(ids[p]);
+    end
+    idle(4);
+    check_empty();
+    end_test();
+  endtask
+
   task automatic test_one_read_many_ports();
     int id;
     int seen_at;
@@ -1821,6 +2237,10 @@ module tb_buf;
     test_lossless_table_first();
     test_head_read_together();
     test_class_across_sides();
+    test_two_write_lanes();
+    test_read_put_off();
+    test_lossless_two_lanes();
+    test_oldest_first();
     test_one_read_many_ports();
     test_multicast_release();
     test_fin_count_zero();
