@@ -1,4 +1,5 @@
 rtl/buf/kf_buf_rr.sv
+rtl/buf/kf_buf_age.sv
 rtl/buf/kf_buf_req.sv
 rtl/buf/kf_buf_arb.sv
 rtl/buf/kf_buf_free.sv

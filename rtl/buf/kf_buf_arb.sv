@@ -1,14 +1,13 @@
 // Cell banks and their word arbiter
 //
-// Each cycle we pick at most one word read and one word write. A read goes
-// from its pick straight into the bank flops, while a write waits one cycle in
-// the write slot flops, because its data is taken from the port in the cycle
-// after the pick. The read therefore shares its bank cycle with the write
-// picked in the cycle before and takes the other bank. Reads held back by that
-// write steer the next write pick to the other bank, unless lossless writes
-// wait there and no lossless read does. A write left waiting is picked in the
-// next cycle, because then no write holds a bank, so reads and writes that want
-// one bank take turns. Read data leaves through a flop after the bank select.
+// Each cycle we pick at most one word read, and one word write for each bank.
+// A read goes from its pick straight into the bank flops, while a write waits
+// one cycle in its lane's slot flops, because its data is taken from the port
+// in the cycle after the pick. The read therefore takes a bank without a slot
+// write, and before the writes are picked we keep one bank free for the next
+// read: that of the oldest lossless read left waiting, or else one bank with
+// best-effort reads waiting, in turns with the writes of that bank. Read data
+// leaves through a flop after the bank select.
 module kf_buf_arb
   import kf_tm_pkg::*;
 #(
@@ -45,105 +44,133 @@ module kf_buf_arb
   endfunction
 
   // Request banks and classes
-  logic       [ NUM_PORTS-1:0] rd_bank;
-  logic       [ NUM_PORTS-1:0] rd_lossless;
-  logic       [ NUM_PORTS-1:0] wr_bank;
-  logic       [ NUM_PORTS-1:0] wr_lossless;
+  logic       [ NUM_BANKS-1:0][ NUM_PORTS-1:0] rd_in_bank;
+  logic       [ NUM_BANKS-1:0][ NUM_PORTS-1:0] wr_in_bank;
+  logic       [ NUM_PORTS-1:0]                 rd_lossless;
+  logic       [ NUM_PORTS-1:0]                 wr_lossless;
 
-  // Write picked in the cycle before, waiting for its data
-  logic                        slot_valid_r;
-  logic                        slot_bank_r;
-  word_addr_t                  slot_addr_r;
-  logic       [ NUM_PORTS-1:0] wr_grant_r;
-  logic       [ WORD_BITS-1:0] wr_data;
-
-  // Reads held back by the slot write, and the steer of the next write
-  logic       [ NUM_PORTS-1:0] rd_slot_bank;
-  logic       [ NUM_PORTS-1:0] wr_slot_bank;
-  logic       [ NUM_PORTS-1:0] rd_held;
-  logic                        rd_held_lossless;
-  logic                        wr_held_lossless;
-  logic                        read_first;
+  // Writes picked in the cycle before, one slot for each bank
+  logic       [ NUM_BANKS-1:0]                 slot_valid_r;
+  word_addr_t [ NUM_BANKS-1:0]                 slot_addr_r;
+  logic       [ NUM_BANKS-1:0][ NUM_PORTS-1:0] wr_grant_r;
+  logic       [ NUM_BANKS-1:0][ WORD_BITS-1:0] wr_data;
 
   // Read pick
-  logic       [ NUM_PORTS-1:0] rd_cand;
-  logic       [ NUM_PORTS-1:0] rd_grant;
-  logic       [PORT_IDX_W-1:0] rd_index;
-  logic                        rd_go;
-  logic                        rd_go_bank;
-  rd_req_t                     rd_sel;
-  logic       [ NUM_PORTS-1:0] rd_served;
+  logic       [ NUM_PORTS-1:0]                 rd_cand;
+  logic       [ NUM_PORTS-1:0]                 rd_cand_lossless;
+  logic                                        rd_any_lossless;
+  logic       [ NUM_PORTS-1:0]                 age_grant;
+  logic       [PORT_IDX_W-1:0]                 age_index;
+  logic       [ NUM_PORTS-1:0][ NUM_PORTS-1:0] rd_ahead;
+  logic       [ NUM_PORTS-1:0]                 rr_grant;
+  logic       [PORT_IDX_W-1:0]                 rr_index;
+  logic                                        rr_go;
+  logic       [ NUM_PORTS-1:0]                 rd_grant;
+  logic       [PORT_IDX_W-1:0]                 rd_index;
+  logic                                        rd_go;
+  logic                                        rd_go_bank;
+  rd_req_t                                     rd_sel;
+  logic       [ NUM_PORTS-1:0]                 rd_served;
+  logic                                        last_rd_bank_r;
 
-  // Write pick
-  logic       [ NUM_PORTS-1:0] wr_cand;
-  logic       [ NUM_PORTS-1:0] wr_grant;
-  logic       [PORT_IDX_W-1:0] wr_index;
-  logic                        wr_go;
-  cell_t                       wr_sel_cell;
-  logic       [WORD_IDX_W-1:0] wr_sel_word;
-  logic                        wr_sel_lossless;
+  // Bank kept free for the read of the next cycle
+  logic       [ NUM_PORTS-1:0]                 rd_wait;
+  logic       [ NUM_PORTS-1:0]                 wait_lossless;
+  logic       [ NUM_PORTS-1:0]                 next_lossless;
+  logic                                        next_lossless_bank;
+  logic       [ NUM_BANKS-1:0]                 be_wait;
+  logic                                        recent_bank;
+  logic                                        be_bank;
+  logic                                        be_claim;
+  logic       [ NUM_BANKS-1:0]                 wr_lossless_wait;
+  logic       [ NUM_BANKS-1:0]                 put_off_r;
+  logic       [ NUM_BANKS-1:0]                 put_off_nxt;
+  logic       [ NUM_BANKS-1:0]                 keep;
+
+  // Write lanes
+  logic       [ NUM_BANKS-1:0][ NUM_PORTS-1:0] wr_cand;
+  logic       [ NUM_BANKS-1:0][ NUM_PORTS-1:0] wr_grant;
+  logic       [ NUM_BANKS-1:0][PORT_IDX_W-1:0] wr_index;
+  logic       [ NUM_BANKS-1:0]                 wr_go;
+  word_addr_t [ NUM_BANKS-1:0]                 wr_sel_addr;
 
   // Bank inputs, straight from flops
-  logic       [ NUM_BANKS-1:0] bank_en_r;
-  logic       [ NUM_BANKS-1:0] bank_en_nxt;
-  logic       [ NUM_BANKS-1:0] bank_we_r;
-  logic       [ NUM_BANKS-1:0] bank_we_nxt;
-  word_addr_t [ NUM_BANKS-1:0] bank_addr_r;
-  word_addr_t [ NUM_BANKS-1:0] bank_addr_nxt;
-  logic       [ WORD_BITS-1:0] wdata_r;
-  logic       [ WORD_BITS-1:0] wdata_nxt;
-  logic       [ WORD_BITS-1:0] bank_rdata       [NUM_BANKS];
+  logic       [ NUM_BANKS-1:0]                 bank_en_r;
+  logic       [ NUM_BANKS-1:0]                 bank_en_nxt;
+  logic       [ NUM_BANKS-1:0]                 bank_we_r;
+  logic       [ NUM_BANKS-1:0]                 bank_we_nxt;
+  word_addr_t [ NUM_BANKS-1:0]                 bank_addr_r;
+  word_addr_t [ NUM_BANKS-1:0]                 bank_addr_nxt;
+  logic       [ NUM_BANKS-1:0][ WORD_BITS-1:0] wdata_r;
+  logic       [ NUM_BANKS-1:0][ WORD_BITS-1:0] wdata_nxt;
+  logic       [ WORD_BITS-1:0]                 bank_rdata         [NUM_BANKS];
 
   // Read response pipe: RAM cycle, RAM output, capture, output
-  logic       [ NUM_PORTS-1:0] rsp_ram_r;
-  logic       [ NUM_PORTS-1:0] rsp_out_r;
-  logic       [ NUM_PORTS-1:0] rsp_cap_r;
-  logic       [ NUM_PORTS-1:0] rsp_r;
-  logic                        bank_ram_r;
-  logic                        bank_out_r;
-  logic                        bank_cap_r;
-  logic       [ WORD_BITS-1:0] cap_r            [NUM_BANKS];
-  logic       [ WORD_BITS-1:0] rd_data_r;
+  logic       [ NUM_PORTS-1:0]                 rsp_ram_r;
+  logic       [ NUM_PORTS-1:0]                 rsp_out_r;
+  logic       [ NUM_PORTS-1:0]                 rsp_cap_r;
+  logic       [ NUM_PORTS-1:0]                 rsp_r;
+  logic                                        bank_ram_r;
+  logic                                        bank_out_r;
+  logic                                        bank_cap_r;
+  logic       [ WORD_BITS-1:0]                 cap_r              [NUM_BANKS];
+  logic       [ WORD_BITS-1:0]                 rd_data_r;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      rd_bank[p]     = i_rd_req[p].cell_id[0];
       rd_lossless[p] = i_rd_req[p].lossless;
-      wr_bank[p]     = i_wr_req[p].cell_id[0];
       wr_lossless[p] = i_wr_req[p].lossless;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        rd_in_bank[b][p] = (i_rd_req[p].cell_id[0] == b[0]);
+        wr_in_bank[b][p] = (i_wr_req[p].cell_id[0] == b[0]);
+      end
     end
   end
 
-  // Steer. Reads in the slot write's bank wait this cycle and get the next
-  // bank cycle there, unless only the writes for that bank are lossless.
+  // Read side. A read may not take a bank that a slot write takes.
   always_comb begin
-    rd_slot_bank     = slot_bank_r ? rd_bank : ~rd_bank;
-    wr_slot_bank     = slot_bank_r ? wr_bank : ~wr_bank;
-    rd_held          = slot_valid_r ? (i_rd_valid & rd_slot_bank) : '0;
-    rd_held_lossless = |(rd_held & rd_lossless);
-    wr_held_lossless = |(i_wr_valid & wr_slot_bank & wr_lossless);
-    read_first       = (rd_held != '0) && (rd_held_lossless || !wr_held_lossless);
+    rd_cand = i_rd_valid;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (slot_valid_r[b]) begin
+        rd_cand = rd_cand & ~rd_in_bank[b];
+      end
+    end
+    rd_cand_lossless = rd_cand & rd_lossless;
+    rd_any_lossless  = |rd_cand_lossless;
   end
 
-  // Read side
-  assign rd_cand = i_rd_valid & ~rd_held;
+  kf_buf_age #(
+      .NUM_REQ(NUM_PORTS)
+  ) u_rd_age (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_rd_valid),
+      .i_req  (rd_cand_lossless),
+      .o_grant(age_grant),
+      .o_index(age_index),
+      .o_ahead(rd_ahead)
+  );
 
   kf_buf_rr #(
       .WIDTH(NUM_PORTS)
   ) u_rd_rr (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_req   (rd_cand),
-      .i_first (rd_lossless),
-      .i_update(1'b1),
-      .o_grant (rd_grant),
-      .o_index (rd_index),
-      .o_valid (rd_go)
+      .i_req   (rd_cand & ~rd_lossless),
+      .i_first ('0),
+      .i_update(!rd_any_lossless),
+      .o_grant (rr_grant),
+      .o_index (rr_index),
+      .o_valid (rr_go)
   );
+
+  assign rd_grant = rd_any_lossless ? age_grant : rr_grant;
+  assign rd_index = rd_any_lossless ? age_index : rr_index;
+  assign rd_go    = rd_any_lossless || rr_go;
 
   always_comb begin
     rd_sel     = i_rd_req[rd_index];
-    rd_go_bank = |(rd_grant & rd_bank);
+    rd_go_bank = rd_sel.cell_id[0];
     rd_served  = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       rd_served[p] = rd_go && i_rd_valid[p] && (i_rd_req[p].cell_id == rd_sel.cell_id) &&
@@ -151,39 +178,69 @@ module kf_buf_arb
     end
   end
 
-  // Write side
-  assign wr_cand = read_first ? (i_wr_valid & ~wr_slot_bank) : i_wr_valid;
+  // Bank kept for the next read. The oldest lossless read left waiting wins
+  // the next pick, because every later request is younger, so we keep its
+  // bank. Best-effort reads take turns with the writes of one bank, and lose
+  // a turn to lossless writes at most once in a row.
+  always_comb begin
+    rd_wait       = i_rd_valid & ~rd_served;
+    wait_lossless = rd_wait & rd_lossless;
+    next_lossless = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      next_lossless[p] = wait_lossless[p] && ((wait_lossless & rd_ahead[p]) == '0);
+    end
+    next_lossless_bank = |(next_lossless & rd_in_bank[1]);
 
-  kf_buf_rr #(
-      .WIDTH(NUM_PORTS)
-  ) u_wr_rr (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_req   (wr_cand),
-      .i_first (wr_lossless),
-      .i_update(1'b1),
-      .o_grant (wr_grant),
-      .o_index (wr_index),
-      .o_valid (wr_go)
-  );
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      be_wait[b]          = |(rd_wait & ~rd_lossless & rd_in_bank[b]);
+      wr_lossless_wait[b] = |(i_wr_valid & wr_lossless & wr_in_bank[b]);
+    end
+    recent_bank = rd_go ? rd_go_bank : last_rd_bank_r;
+    be_bank     = (be_wait == '1) ? !recent_bank : be_wait[1];
+    be_claim    = (wait_lossless == '0) && (be_wait != '0) && !(rd_go && (rd_go_bank == be_bank));
 
-  assign wr_sel_cell     = i_wr_req[wr_index].cell_id;
-  assign wr_sel_word     = i_wr_req[wr_index].word;
-  assign wr_sel_lossless = i_wr_req[wr_index].lossless;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      put_off_nxt[b] = be_claim && (be_bank == b[0]) && wr_lossless_wait[b] && !put_off_r[b];
+      keep[b] = ((wait_lossless != '0) && (next_lossless_bank == b[0])) ||
+          (be_claim && (be_bank == b[0]) && !put_off_nxt[b]);
+    end
+  end
 
-  assign o_rd_ready      = rd_served;
-  assign o_wr_ready      = wr_grant;
+  // Write lanes, one for each bank
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_lane
+    assign wr_cand[b] = keep[b] ? '0 : (i_wr_valid & wr_in_bank[b]);
 
-  // Bank requests: the slot write and the read just picked, never in one bank
+    kf_buf_rr #(
+        .WIDTH(NUM_PORTS)
+    ) u_wr_rr (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_req   (wr_cand[b]),
+        .i_first (wr_lossless),
+        .i_update(1'b1),
+        .o_grant (wr_grant[b]),
+        .o_index (wr_index[b]),
+        .o_valid (wr_go[b])
+    );
+
+    assign wr_sel_addr[b] = word_addr(
+        i_wr_req[wr_index[b]].cell_id[BANK_IDX_W:1], i_wr_req[wr_index[b]].word
+    );
+  end
+
+  assign o_rd_ready = rd_served;
+  assign o_wr_ready = wr_grant[0] | wr_grant[1];
+
+  // Bank requests: the slot write, or else the read just picked
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       bank_en_nxt[b]   = 1'b0;
       bank_we_nxt[b]   = 1'b0;
       bank_addr_nxt[b] = bank_addr_r[b];
-      if (slot_valid_r && (slot_bank_r == b[0])) begin
+      if (slot_valid_r[b]) begin
         bank_en_nxt[b]   = 1'b1;
         bank_we_nxt[b]   = 1'b1;
-        bank_addr_nxt[b] = slot_addr_r;
+        bank_addr_nxt[b] = slot_addr_r[b];
       end else if (rd_go && (rd_go_bank == b[0])) begin
         bank_en_nxt[b]   = 1'b1;
         bank_addr_nxt[b] = word_addr(rd_sel.cell_id[BANK_IDX_W:1], rd_sel.word);
@@ -191,42 +248,47 @@ module kf_buf_arb
     end
   end
 
-  // Write data of the slot write. The port still holds it, because its ready
-  // comes in this cycle, and the select starts at a flop.
+  // Write data of the slot writes. The ports still hold it, because their
+  // ready comes in this cycle, and each lane's select starts at its grant flop.
   always_comb begin
-    wr_data = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      wr_data = wr_data | (wr_grant_r[p] ? i_wr_req[p].data : '0);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      wr_data[b] = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        wr_data[b] = wr_data[b] | (wr_grant_r[b][p] ? i_wr_req[p].data : '0);
+      end
+      wdata_nxt[b] = slot_valid_r[b] ? wr_data[b] : wdata_r[b];
     end
-    wdata_nxt = slot_valid_r ? wr_data : wdata_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      slot_valid_r <= 1'b0;
-      wr_grant_r   <= '0;
-      bank_en_r    <= '0;
-      bank_we_r    <= '0;
-      rsp_ram_r    <= '0;
-      rsp_out_r    <= '0;
-      rsp_cap_r    <= '0;
-      rsp_r        <= '0;
+      slot_valid_r   <= '0;
+      wr_grant_r     <= '0;
+      put_off_r      <= '0;
+      last_rd_bank_r <= 1'b0;
+      bank_en_r      <= '0;
+      bank_we_r      <= '0;
+      rsp_ram_r      <= '0;
+      rsp_out_r      <= '0;
+      rsp_cap_r      <= '0;
+      rsp_r          <= '0;
     end else begin
-      slot_valid_r <= wr_go;
-      wr_grant_r   <= wr_grant;
-      bank_en_r    <= bank_en_nxt;
-      bank_we_r    <= bank_we_nxt;
-      rsp_ram_r    <= rd_served;
-      rsp_out_r    <= rsp_ram_r;
-      rsp_cap_r    <= rsp_out_r;
-      rsp_r        <= rsp_cap_r;
+      slot_valid_r   <= wr_go;
+      wr_grant_r     <= wr_grant;
+      put_off_r      <= put_off_nxt;
+      last_rd_bank_r <= recent_bank;
+      bank_en_r      <= bank_en_nxt;
+      bank_we_r      <= bank_we_nxt;
+      rsp_ram_r      <= rd_served;
+      rsp_out_r      <= rsp_ram_r;
+      rsp_cap_r      <= rsp_out_r;
+      rsp_r          <= rsp_cap_r;
     end
   end
 
   // Datapath flops, qualified by the control flops above
   always_ff @(posedge i_clk) begin
-    slot_bank_r <= wr_sel_cell[0];
-    slot_addr_r <= word_addr(wr_sel_cell[BANK_IDX_W:1], wr_sel_word);
+    slot_addr_r <= wr_sel_addr;
     bank_addr_r <= bank_addr_nxt;
     wdata_r     <= wdata_nxt;
     bank_ram_r  <= rd_go_bank;
@@ -244,7 +306,7 @@ module kf_buf_arb
         .i_en   (bank_en_r[b]),
         .i_we   (bank_we_r[b]),
         .i_addr (bank_addr_r[b]),
-        .i_wdata(wdata_r),
+        .i_wdata(wdata_r[b]),
         .o_rdata(bank_rdata[b])
     );
 
@@ -266,40 +328,42 @@ module kf_buf_arb
 `ifndef SYNTHESIS
   a_rd_ready_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_rd_ready & ~i_rd_valid) == '0);
-  a_wr_ready_onehot :
+  a_wr_ready_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_wr_ready & ~i_wr_valid) == '0);
+  a_read_grant_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      o_wr_ready & i_wr_valid
-  ) && ((o_wr_ready & ~i_wr_valid) == '0));
+      rd_grant
+  ) && (rd_go == (|rd_grant)) && ((rd_grant & ~rd_cand) == '0));
   a_bank_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rd_go && slot_valid_r) |->
-                   (rd_go_bank != slot_bank_r));
-  a_write_candidate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (wr_grant & ~wr_cand) == '0);
-  a_write_cand_granted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|wr_cand) |-> wr_go);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_go |-> !slot_valid_r[rd_go_bank]);
   a_read_cand_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|rd_cand) |-> rd_go);
   a_one_served_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_go |-> |(rd_served & rd_grant));
   a_lossless_read_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|(rd_cand & rd_lossless)) |->
-                   rd_sel.lossless);
-  a_lossless_write_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|(wr_cand & wr_lossless)) |->
-                   wr_sel_lossless);
-  // A best-effort read never holds a lossless write back
-  a_lossless_write_not_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((|(i_wr_valid & wr_lossless)) &&
-                   !rd_held_lossless) |-> (wr_go && wr_sel_lossless));
-  // Held reads find their bank free in the next cycle
-  a_held_read_next :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_first |=>
-                   !(slot_valid_r && (slot_bank_r == $past(
-      slot_bank_r
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_any_lossless |-> rd_sel.lossless);
+  a_lossless_read_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_any_lossless |->
+                   ((rd_cand_lossless & rd_ahead[rd_index]) == '0));
+  // The oldest lossless read left waiting is served in the next cycle
+  a_lossless_read_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|next_lossless) |=>
+                   (|(rd_served & $past(
+      next_lossless
   ))));
-  a_write_waits_one_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((|i_wr_valid) && !wr_go) |=>
-                   (!(|i_wr_valid) || wr_go));
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_lane_check
+    a_lane_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        wr_grant[b]
+    ) && ((wr_grant[b] & ~(i_wr_valid & wr_in_bank[b])) == '0));
+    a_lane_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) keep[b] |-> !wr_go[b]);
+    a_write_cand_granted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (|wr_cand[b]) |-> wr_go[b]);
+    a_lossless_write_first :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (|(wr_cand[b] & wr_lossless)) |->
+                     (|(wr_grant[b] & wr_lossless)));
+  end
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_handshake
     a_rd_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rd_valid[p] && !o_rd_ready[p]) |=>

@@ -1,9 +1,10 @@
 // Per-cell table split by bank, with one write and one arbitrated read a cycle
 //
 // Used for the link RAM and the frame metadata. Lossless readers are served
-// first and round robin within each class, and one read answers every reader
-// asking for the same cell, three cycles after the request is taken. A read that meets the write of its cell in the
-// RAM cycle skips the RAM and returns the written value.
+// first, oldest first, and best-effort readers round robin. One read answers
+// every reader asking for the same cell, three cycles after the request is
+// taken. A read that meets the write of its cell in the RAM cycle skips the
+// RAM and returns the written value.
 module kf_buf_table
   import kf_tm_pkg::*;
 #(
@@ -32,50 +33,78 @@ module kf_buf_table
   typedef logic [BANK_IDX_W-1:0] idx_t;
 
   // Read pick
-  logic  [  NUM_REQ-1:0] rd_grant;
-  logic  [REQ_IDX_W-1:0] rd_index;
-  logic                  rd_go;
-  cell_t                 rd_cell;
-  logic  [  NUM_REQ-1:0] rd_served;
-  logic                  rd_fwd;
+  logic  [  NUM_REQ-1:0]              rd_lossless;
+  logic                               any_lossless;
+  logic  [  NUM_REQ-1:0]              age_grant;
+  logic  [REQ_IDX_W-1:0]              age_index;
+  logic  [  NUM_REQ-1:0][NUM_REQ-1:0] rd_ahead;
+  logic  [  NUM_REQ-1:0]              rr_grant;
+  logic  [REQ_IDX_W-1:0]              rr_index;
+  logic                               rr_go;
+  logic  [  NUM_REQ-1:0]              rd_grant;
+  logic  [REQ_IDX_W-1:0]              rd_index;
+  logic                               rd_go;
+  cell_t                              rd_cell;
+  logic  [  NUM_REQ-1:0]              rd_served;
+  logic                               rd_fwd;
 
   // RAM inputs
-  logic  [NUM_BANKS-1:0] wr_en_r;
-  logic  [NUM_BANKS-1:0] wr_en_nxt;
-  idx_t                  wr_addr_r;
-  logic  [    WIDTH-1:0] wr_data_r;
-  logic  [NUM_BANKS-1:0] rd_en_r;
-  logic  [NUM_BANKS-1:0] rd_en_nxt;
-  idx_t                  rd_addr_r;
-  logic  [    WIDTH-1:0] ram_rdata      [NUM_BANKS];
+  logic  [NUM_BANKS-1:0]              wr_en_r;
+  logic  [NUM_BANKS-1:0]              wr_en_nxt;
+  idx_t                               wr_addr_r;
+  logic  [    WIDTH-1:0]              wr_data_r;
+  logic  [NUM_BANKS-1:0]              rd_en_r;
+  logic  [NUM_BANKS-1:0]              rd_en_nxt;
+  idx_t                               rd_addr_r;
+  logic  [    WIDTH-1:0]              ram_rdata      [NUM_BANKS];
 
   // Response pipe: RAM cycle, RAM output, capture
-  logic  [  NUM_REQ-1:0] rsp_ram_r;
-  logic  [  NUM_REQ-1:0] rsp_out_r;
-  logic  [  NUM_REQ-1:0] rsp_cap_r;
-  logic                  bank_ram_r;
-  logic                  bank_out_r;
-  logic                  bank_cap_r;
-  logic                  fwd_ram_r;
-  logic                  fwd_out_r;
-  logic                  fwd_cap_r;
-  logic  [    WIDTH-1:0] fwd_data_ram_r;
-  logic  [    WIDTH-1:0] fwd_data_out_r;
-  logic  [    WIDTH-1:0] fwd_data_cap_r;
-  logic  [    WIDTH-1:0] cap_r          [NUM_BANKS];
+  logic  [  NUM_REQ-1:0]              rsp_ram_r;
+  logic  [  NUM_REQ-1:0]              rsp_out_r;
+  logic  [  NUM_REQ-1:0]              rsp_cap_r;
+  logic                               bank_ram_r;
+  logic                               bank_out_r;
+  logic                               bank_cap_r;
+  logic                               fwd_ram_r;
+  logic                               fwd_out_r;
+  logic                               fwd_cap_r;
+  logic  [    WIDTH-1:0]              fwd_data_ram_r;
+  logic  [    WIDTH-1:0]              fwd_data_out_r;
+  logic  [    WIDTH-1:0]              fwd_data_cap_r;
+  logic  [    WIDTH-1:0]              cap_r          [NUM_BANKS];
+
+  // Lossless reads oldest first, best-effort reads round robin
+  assign rd_lossless  = i_rd_valid & i_rd_lossless;
+  assign any_lossless = |rd_lossless;
+
+  kf_buf_age #(
+      .NUM_REQ(NUM_REQ)
+  ) u_rd_age (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_rd_valid),
+      .i_req  (rd_lossless),
+      .o_grant(age_grant),
+      .o_index(age_index),
+      .o_ahead(rd_ahead)
+  );
 
   kf_buf_rr #(
       .WIDTH(NUM_REQ)
   ) u_rd_rr (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_req   (i_rd_valid),
-      .i_first (i_rd_lossless),
-      .i_update(1'b1),
-      .o_grant (rd_grant),
-      .o_index (rd_index),
-      .o_valid (rd_go)
+      .i_req   (i_rd_valid & ~i_rd_lossless),
+      .i_first ('0),
+      .i_update(!any_lossless),
+      .o_grant (rr_grant),
+      .o_index (rr_index),
+      .o_valid (rr_go)
   );
+
+  assign rd_grant = any_lossless ? age_grant : rr_grant;
+  assign rd_index = any_lossless ? age_index : rr_index;
+  assign rd_go    = any_lossless || rr_go;
 
   always_comb begin
     rd_cell   = i_rd_cell[rd_index];
@@ -160,6 +189,13 @@ module kf_buf_table
   a_lossless_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|(i_rd_valid & i_rd_lossless)) |->
                    (|(rd_grant & i_rd_lossless)));
+  a_lossless_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) any_lossless |->
+                   ((rd_lossless & rd_ahead[rd_index]) == '0));
+  a_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      rd_grant
+  ) && (rd_go == (|rd_grant)) && ((rd_grant & ~i_rd_valid) == '0));
   a_winner_served :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_go |-> |(rd_served & rd_grant));
   a_rd_range :
