@@ -264,8 +264,9 @@ use different RAMs and different arbiters. The word of a frame's head cell
 then arrives one cycle after its metadata.
 
 Each cycle the word arbiter picks at most one read and one write per bank.
-The writes picked in one cycle use their banks together with the read picked
-in the next cycle, so that read takes a bank without a write. Before it picks
+The writes picked in one cycle wait one cycle as slot writes and use their
+banks together with the read picked in the next cycle, so that read takes a
+bank without a slot write. Before it picks
 the writes, the arbiter keeps at most one bank free for the next read:
 
 #. If a lossless read is left waiting after this cycle's pick, the bank of
