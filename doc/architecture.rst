@@ -156,7 +156,10 @@ in which ``pready`` is high. The counter address and read strobe that
 ``kf_stats`` sees come from these flops as well. The counters in
 ``kf_stats`` are too many to read through a multiplexer between two port
 budgets, so ``kf_stats`` registers the read and the statistics window (0x800
-to 0xFFF) takes one more wait state. The table gives the timing at the ports
+to 0xFFF) takes one more wait state. Even one multiplexer from ``i_addr`` over
+every counter left only 0.05 ns after clock tree synthesis, so the read is
+picked in two steps: the flops take the addressed counter of every port and
+the block counter, and a ten-way select after them drives ``o_rdata``. The table gives the timing at the ports
 of ``kf_stats``, which its unit testbench holds the RTL to.
 
 .. list-table::

@@ -103,9 +103,11 @@ module kf_stats
   logic       [ PORT_SEL_W-1:0]                 port_sel_r;
   logic       [    INDEX_W-1:0]                 index_r;
 
-  // Read data
-  count_t                                       rdata_r;
-  count_t                                       rdata_nxt;
+  // Read data, one counter of each port and the block counter
+  count_t     [  NUM_PORTS-1:0]                 port_pick_r;
+  count_t     [  NUM_PORTS-1:0]                 port_pick_nxt;
+  count_t                                       block_pick_r;
+  count_t                                       block_pick_nxt;
 
   function automatic logic admission_drop(input drop_t drop);
     admission_drop = (drop == DROP_REFUSED) || (drop == DROP_POOL) || (drop == DROP_ADMIT) ||
@@ -181,21 +183,36 @@ module kf_stats
   end
 
   // Read
+  // The counter is picked in two steps, because one multiplexer over every
+  // counter from i_addr did not fit the cycle. The first step takes the
+  // counter of the index in every port and the block, the second picks the
+  // port from flops and drives o_rdata.
   always_comb begin
-    rdata_nxt = '0;
+    port_pick_nxt  = '0;
+    block_pick_nxt = '0;
     if (i_rd && port_hit) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int s = 0; s < PORT_STATS; s++) begin
-          if ((int'(port_sel) == p) && (int'(index) == s)) begin
-            rdata_nxt = port_count_r[p][s];
+          if (int'(index) == s) begin
+            port_pick_nxt[p] = port_count_r[p][s];
           end
         end
       end
-    end else if (i_rd && block_hit) begin
+    end
+    if (i_rd && block_hit) begin
       for (int s = 0; s < BLOCK_STATS; s++) begin
         if (int'(index) == s) begin
-          rdata_nxt = block_count_r[s];
+          block_pick_nxt = block_count_r[s];
         end
+      end
+    end
+  end
+
+  always_comb begin
+    o_rdata = block_pick_r;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (int'(port_sel_r) == p) begin
+        o_rdata = o_rdata | port_pick_r[p];
       end
     end
   end
@@ -218,7 +235,8 @@ module kf_stats
       block_hit_r     <= 1'b0;
       port_sel_r      <= '0;
       index_r         <= '0;
-      rdata_r         <= '0;
+      port_pick_r     <= '0;
+      block_pick_r    <= '0;
       port_count_r    <= '0;
       block_count_r   <= '0;
       evt_drop_r      <= 1'b0;
@@ -235,7 +253,8 @@ module kf_stats
       block_hit_r     <= block_hit;
       port_sel_r      <= port_sel;
       index_r         <= index;
-      rdata_r         <= rdata_nxt;
+      port_pick_r     <= port_pick_nxt;
+      block_pick_r    <= block_pick_nxt;
       port_count_r    <= port_count_nxt;
       block_count_r   <= block_count_nxt;
       evt_drop_r      <= evt_drop_nxt;
@@ -244,7 +263,6 @@ module kf_stats
 
   assign o_evt_drop = evt_drop_r;
   assign o_hit      = port_hit_r || block_hit_r;
-  assign o_rdata    = rdata_r;
 
 `ifndef SYNTHESIS
   a_rx_port :
