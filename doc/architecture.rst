@@ -130,6 +130,22 @@ For example, with the shared pool full, a start request in the cycle after a
 free credit of shared cells sees the freed room, while one in the same cycle
 may be refused.
 
+The end descriptor and the cell requests arrive late in the cycle, so we
+register what they decide before it reaches the counters or the threshold,
+and forward it into the next cycle's checks. An end
+decision registers its kept destinations with the frame's class and cell
+count, and the queue counters add them one cycle later. In that cycle every
+threshold test reads each queue counter with the registered cells added, so
+a start or end decision in the cycle after an end decision counts the cells
+it kept. For example, an end decision in cycle t that keeps three cells for
+queue (port 2, class 5) makes the start and end decisions of t + 1 test 3
+cells more than ``queue_used_r`` holds, and from t + 2 the counter holds
+them itself. The shared-pool threshold is registered twice, with and without
+a shared cell charged by the pool choice of its cycle, because that choice
+waits for the round robin. In the next cycle the charge in the grant flop
+picks one of the two. The pool of every requesting port is chosen in
+parallel, and the round robin only selects one.
+
 The pair counters in ``kf_admit_pfc`` take a free credit in the next cycle,
 but a charge only in the second cycle after its pool choice, because the
 charge waits in the grant flop first. So that the pause request never sees a

@@ -2,10 +2,10 @@
 //
 // We charge every cell to a pool when it is allocated, and check every frame
 // against the pools and the dynamic queue thresholds at its start and at its
-// end. A cell grant is registered and reaches the counters one cycle later,
-// and the room checks of the next grant and the threshold add it in, so every
-// decision sees every earlier one. The pause state of the (edge port,
-// lossless class) pairs is kept in kf_admit_pfc.
+// end. A cell grant and the cells kept by an end decision are registered and
+// reach the counters one cycle later, and the checks of the next cycle add
+// them in, so every decision sees every earlier one. The pause state of the
+// (edge port, lossless class) pairs is kept in kf_admit_pfc.
 
 // The size parameters shadow the package defaults so reduced builds can set them
 /* verilator lint_off VARHIDDEN */
@@ -64,7 +64,6 @@ module kf_admit
   localparam port_mask_t PORT_MASK = port_mask_t'((1 << NUM_PORTS) - 1);
 
   typedef logic [THR_W-1:0] thr_t;
-  typedef logic signed [SUM_W-1:0] step_t;
 
   // The threshold is kept as room * 2^ALPHA and compared against usage * 8,
   // so alpha runs from 1/8 to 8 by shifting with no rounding. 7 acts as 6.
@@ -93,13 +92,17 @@ module kf_admit
   pool_cnt_t                                     total_used_nxt;
   pool_cnt_t  [  NUM_PORTS-1:0][NUM_CLASSES-1:0] queue_used_r;
   pool_cnt_t  [  NUM_PORTS-1:0][NUM_CLASSES-1:0] queue_used_nxt;
+  pool_cnt_t  [  NUM_PORTS-1:0][NUM_CLASSES-1:0] queue_seen;
 
   // Thresholds
   pool_cnt_t                                     shared_base;
   pool_cnt_t                                     free_shared;
   pool_cnt_t                                     free_shared_charged;
-  thr_t                                          threshold_r;
-  thr_t                                          threshold_nxt;
+  thr_t                                          threshold_free_r;
+  thr_t                                          threshold_free_nxt;
+  thr_t                                          threshold_charged_r;
+  thr_t                                          threshold_charged_nxt;
+  thr_t                                          threshold;
   logic       [NUM_CLASSES-1:0][  NUM_PORTS-1:0] below;
   logic       [NUM_CLASSES-1:0]                  guar_room;
   logic                                          shared_room;
@@ -115,6 +118,10 @@ module kf_admit
   logic       [  NUM_PORTS-1:0]                  pending_r;
   logic       [  NUM_PORTS-1:0]                  pending_nxt;
   logic       [  NUM_PORTS-1:0]                  eligible;
+  logic       [  NUM_PORTS-1:0]                  eligible_after_last;
+  logic       [2*NUM_PORTS-1:0]                  grant_order;
+  logic       [2*NUM_PORTS-1:0]                  grant_before;
+  logic       [2*NUM_PORTS-1:0]                  grant_first;
   logic       [  NUM_PORTS-1:0]                  grant_onehot;
   logic                                          grant_valid;
   port_t                                         grant_port;
@@ -125,6 +132,8 @@ module kf_admit
   cell_req_t                                     grant_req;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                          grant_pausing;
+  logic       [  NUM_PORTS-1:0]                  port_pausing;
+  pool_t      [  NUM_PORTS-1:0]                  port_pool;
   pool_t                                         grant_pool;
   logic       [  NUM_PORTS-1:0][NUM_CLASSES-1:0] pair_head_room;
   logic                                          alloc_valid_r;
@@ -142,9 +151,10 @@ module kf_admit
   // End of frame
   port_mask_t                                    eod_keep_r;
   port_mask_t                                    eod_keep_nxt;
+  class_t                                        eod_class_r;
+  cells_t                                        eod_cells_r;
 
   logic       [      SUM_W-1:0]                  credit_cells;
-  step_t      [  NUM_PORTS-1:0][NUM_CLASSES-1:0] queue_step;
 
   // Settings
   // Every setting fans out to many compares, so we register the ones we read
@@ -178,8 +188,9 @@ module kf_admit
 
   // The threshold for the next cycle is prepared one cycle ahead from the
   // shared usage after this cycle's credit and the last charge, with and
-  // without this cycle's shared charge. That charge is known late, so it only
-  // picks one of the two. A write to SHARED_SIZE or ALPHA reaches the
+  // without this cycle's shared charge. That charge comes from the round robin
+  // and is known late, so both are registered and the charge, by then in the
+  // grant flop, picks one. A write to SHARED_SIZE or ALPHA reaches the
   // threshold one cycle later than the pool checks, and the threshold is zero
   // in the first cycle after reset, when no frame can be in flight.
   always_comb begin
@@ -188,16 +199,32 @@ module kf_admit
       shared_base = shared_base - POOL_W'(i_credit.split.shared);
     end
 
-    free_shared = '0;
+    free_shared         = '0;
+    free_shared_charged = '0;
     if (cfg_r.shared_size > shared_base) begin
       free_shared = cfg_r.shared_size - shared_base;
     end
-    free_shared_charged = (free_shared != '0) ? free_shared - 1'b1 : '0;
+    if ((POOL_W + 1)'(cfg_r.shared_size) > (POOL_W + 1)'(shared_base) + 1'b1) begin
+      free_shared_charged = cfg_r.shared_size - shared_base - 1'b1;
+    end
 
-    if (grant_valid && (grant_pool == POOL_SHARED)) begin
-      threshold_nxt = scale_room(free_shared_charged, cfg_r.alpha);
-    end else begin
-      threshold_nxt = scale_room(free_shared, cfg_r.alpha);
+    threshold_free_nxt    = scale_room(free_shared, cfg_r.alpha);
+    threshold_charged_nxt = scale_room(free_shared_charged, cfg_r.alpha);
+  end
+
+  assign threshold = pending_shared ? threshold_charged_r : threshold_free_r;
+
+  // Queue usage with the cells kept by the last end decision. Those cells
+  // reach the queue counters one cycle late, which keeps the descriptor input
+  // out of the counter adders, so every check adds them in here.
+  always_comb begin
+    for (int d = 0; d < NUM_PORTS; d++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        queue_seen[d][c] = queue_used_r[d][c];
+        if (eod_keep_r[d] && (int'(eod_class_r) == c)) begin
+          queue_seen[d][c] = queue_seen[d][c] + POOL_W'(eod_cells_r);
+        end
+      end
     end
   end
 
@@ -206,7 +233,7 @@ module kf_admit
     for (int c = 0; c < NUM_CLASSES; c++) begin
       guar_room[c] = has_room(guar_used_r[c], cfg_r.guar_size[c], pending_guar[c]);
       for (int d = 0; d < NUM_PORTS; d++) begin
-        below[c][d] = ((thr_t'(queue_used_r[d][c]) << 3) < threshold_r);
+        below[c][d] = ((thr_t'(queue_seen[d][c]) << 3) < threshold);
       end
     end
 
@@ -224,29 +251,31 @@ module kf_admit
   end
 
   // Round robin over ports with a request and nothing in flight. A port is
-  // skipped in its response cycle, when its old request is still up.
+  // skipped in its response cycle, when its old request is still up. The
+  // grant comes out one-hot, so the selects of the granted request wait for
+  // no port number.
   always_comb begin
-    eligible     = i_cell_req & ~pending_r & ~i_cell_rsp_valid;
-    grant_valid  = 1'b0;
+    eligible = i_cell_req & ~pending_r & ~i_cell_rsp_valid;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      eligible_after_last[p] = eligible[p] && (p > int'(last_port_r));
+    end
+
+    // First port after the last grant, else the first one. The OR of all
+    // lower requests is built as a log-depth prefix, not as a ripple chain.
+    grant_order  = {eligible, eligible_after_last};
+    grant_before = grant_order << 1;
+    for (int span = 1; span < 2 * NUM_PORTS; span = span * 2) begin
+      grant_before = grant_before | (grant_before << span);
+    end
+    grant_first  = grant_order & ~grant_before;
+    grant_onehot = grant_first[NUM_PORTS-1:0] | grant_first[2*NUM_PORTS-1:NUM_PORTS];
+    grant_valid  = (eligible != '0);
+
     grant_port   = '0;
-    grant_onehot = '0;
-
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (!grant_valid && eligible[p] && (p > int'(last_port_r))) begin
-        grant_valid = 1'b1;
-        grant_port  = port_t'(p);
-      end
-    end
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (!grant_valid && eligible[p]) begin
-        grant_valid = 1'b1;
-        grant_port  = port_t'(p);
-      end
+      grant_port = grant_port | (grant_onehot[p] ? port_t'(p) : '0);
     end
 
-    if (grant_valid) begin
-      grant_onehot[grant_port] = 1'b1;
-    end
     last_port_nxt = grant_valid ? grant_port : last_port_r;
     pending_nxt   = (pending_r & ~i_cell_rsp_valid) | grant_onehot;
   end
@@ -255,29 +284,40 @@ module kf_admit
   // carries it in every request and in the descriptor, so the charge here and
   // the credit at free always agree. Ports past the edge never pause. The pair
   // headroom check needs no forwarding, because a port is never granted in two
-  // cycles in a row.
+  // cycles in a row. Every port's pool is chosen in parallel with the round
+  // robin, which then only selects one.
   always_comb begin
-    grant_req     = i_cell_req_data[grant_port];
-    grant_pausing = (int'(grant_port) < PAIR_PORTS) && grant_req.pausing;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_pausing[p] = (p < PAIR_PORTS) && i_cell_req_data[p].pausing;
 
-    if (buffer_full) begin
-      grant_pool = POOL_NONE;
-    end else if (grant_pausing) begin
-      if (shared_room) begin
-        grant_pool = POOL_SHARED;
-      end else if (head_room && pair_head_room[grant_port][grant_req.tclass]) begin
-        grant_pool = POOL_HEAD;
+      if (buffer_full) begin
+        port_pool[p] = POOL_NONE;
+      end else if (port_pausing[p]) begin
+        if (shared_room) begin
+          port_pool[p] = POOL_SHARED;
+        end else if (head_room && pair_head_room[p][i_cell_req_data[p].tclass]) begin
+          port_pool[p] = POOL_HEAD;
+        end else begin
+          port_pool[p] = POOL_NONE;
+        end
       end else begin
-        grant_pool = POOL_NONE;
+        if (guar_room[i_cell_req_data[p].tclass]) begin
+          port_pool[p] = POOL_GUAR;
+        end else if (shared_room) begin
+          port_pool[p] = POOL_SHARED;
+        end else begin
+          port_pool[p] = POOL_NONE;
+        end
       end
-    end else begin
-      if (guar_room[grant_req.tclass]) begin
-        grant_pool = POOL_GUAR;
-      end else if (shared_room) begin
-        grant_pool = POOL_SHARED;
-      end else begin
-        grant_pool = POOL_NONE;
-      end
+    end
+
+    // One-hot select of the granted port
+    grant_req     = '0;
+    grant_pool    = pool_t'('0);
+    grant_pausing = |(grant_onehot & port_pausing);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      grant_req  = grant_req | (i_cell_req_data[p] & {$bits(cell_req_t) {grant_onehot[p]}});
+      grant_pool = pool_t'(grant_pool | (port_pool[p] & {$bits(pool_t) {grant_onehot[p]}}));
     end
 
     alloc_nxt.port  = grant_port;
@@ -326,19 +366,14 @@ module kf_admit
     end
   end
 
-  // Each queue counter takes the kept cells and the dequeued cells as one
-  // signed step, so every counter has a single adder.
+  // Queue counters
   always_comb begin
     for (int d = 0; d < NUM_PORTS; d++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        queue_step[d][c] = '0;
-        if (eod_keep_nxt[d] && (int'(i_eod_desc.tclass) == c)) begin
-          queue_step[d][c] = SUM_W'(i_eod_desc.cells);
-        end
+        queue_used_nxt[d][c] = queue_seen[d][c];
         if (i_deq_valid[d] && (int'(i_deq_info[d].tclass) == c)) begin
-          queue_step[d][c] = queue_step[d][c] - SUM_W'(i_deq_info[d].cells);
+          queue_used_nxt[d][c] = queue_used_nxt[d][c] - POOL_W'(i_deq_info[d].cells);
         end
-        queue_used_nxt[d][c] = queue_used_r[d][c] + POOL_W'(queue_step[d][c]);
       end
     end
   end
@@ -364,37 +399,43 @@ module kf_admit
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      guar_used_r      <= '0;
-      shared_used_r    <= '0;
-      head_used_r      <= '0;
-      total_used_r     <= '0;
-      queue_used_r     <= '0;
-      threshold_r      <= '0;
-      sof_rsp_valid_r  <= '0;
-      sof_admit_r      <= '0;
-      pending_r        <= '0;
-      last_port_r      <= port_t'(NUM_PORTS - 1);
-      alloc_valid_r    <= 1'b0;
-      alloc_r          <= '0;
-      charge_class_r   <= '0;
-      charge_pausing_r <= 1'b0;
-      eod_keep_r       <= '0;
+      guar_used_r         <= '0;
+      shared_used_r       <= '0;
+      head_used_r         <= '0;
+      total_used_r        <= '0;
+      queue_used_r        <= '0;
+      threshold_free_r    <= '0;
+      threshold_charged_r <= '0;
+      sof_rsp_valid_r     <= '0;
+      sof_admit_r         <= '0;
+      pending_r           <= '0;
+      last_port_r         <= port_t'(NUM_PORTS - 1);
+      alloc_valid_r       <= 1'b0;
+      alloc_r             <= '0;
+      charge_class_r      <= '0;
+      charge_pausing_r    <= 1'b0;
+      eod_keep_r          <= '0;
+      eod_class_r         <= '0;
+      eod_cells_r         <= '0;
     end else begin
-      guar_used_r      <= guar_used_nxt;
-      shared_used_r    <= shared_used_nxt;
-      head_used_r      <= head_used_nxt;
-      total_used_r     <= total_used_nxt;
-      queue_used_r     <= queue_used_nxt;
-      threshold_r      <= threshold_nxt;
-      sof_rsp_valid_r  <= i_sof_valid;
-      sof_admit_r      <= sof_admit_nxt & i_sof_valid;
-      pending_r        <= pending_nxt;
-      last_port_r      <= last_port_nxt;
-      alloc_valid_r    <= grant_valid;
-      alloc_r          <= alloc_nxt;
-      charge_class_r   <= grant_req.tclass;
-      charge_pausing_r <= grant_pausing;
-      eod_keep_r       <= eod_keep_nxt;
+      guar_used_r         <= guar_used_nxt;
+      shared_used_r       <= shared_used_nxt;
+      head_used_r         <= head_used_nxt;
+      total_used_r        <= total_used_nxt;
+      queue_used_r        <= queue_used_nxt;
+      threshold_free_r    <= threshold_free_nxt;
+      threshold_charged_r <= threshold_charged_nxt;
+      sof_rsp_valid_r     <= i_sof_valid;
+      sof_admit_r         <= sof_admit_nxt & i_sof_valid;
+      pending_r           <= pending_nxt;
+      last_port_r         <= last_port_nxt;
+      alloc_valid_r       <= grant_valid;
+      alloc_r             <= alloc_nxt;
+      charge_class_r      <= grant_req.tclass;
+      charge_pausing_r    <= grant_pausing;
+      eod_keep_r          <= eod_keep_nxt;
+      eod_class_r         <= i_eod_desc.tclass;
+      eod_cells_r         <= i_eod_desc.cells;
     end
   end
 
@@ -412,7 +453,9 @@ module kf_admit
 `ifndef SYNTHESIS
   // Cell handshake
   a_one_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant_onehot));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      grant_onehot
+  ) && (grant_valid == (grant_onehot != '0)));
 
   a_grant_not_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_valid |-> !pending_r[grant_port]);
@@ -469,7 +512,7 @@ module kf_admit
   for (genvar d = 0; d < NUM_PORTS; d++) begin : g_queue_check
     a_deq_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_deq_valid[d] |-> (POOL_W'(i_deq_info[d].cells) <= queue_used_r[d][i_deq_info[d].tclass]));
+      i_deq_valid[d] |-> (POOL_W'(i_deq_info[d].cells) <= queue_seen[d][i_deq_info[d].tclass]));
 
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
       a_queue_bound :
