@@ -382,10 +382,20 @@ on port p is paused while ``i_pause_state[p] & PFC_MAP[p][c]`` is not zero. A
 queue is eligible when it is not empty and not paused. This applies on the
 interlinks too, although they never send pause themselves. A change of
 ``i_pause_state`` affects the port's picks from the cycle it arrives, and a
-frame that has started always finishes. A port picks its next frame once the
-frame before it has been read from the buffer completely, so some frames are
-already picked when a pause rises and are still sent: the frame being read and
-the frames whose words wait in the port's four-word FIFO (128 bytes).
+frame that has started always finishes.
+
+A port takes its next frame from its queues only near the end of the frame it
+is sending. It can take a frame in cycle t only when the frames it has taken
+before have at most 16 bytes left to pass to the MAC, counted after the
+transfers of cycle t - 1 and earlier. The bytes are those of the edited frame
+as it leaves, and a beat has passed when ``tvalid`` and ``tready`` are both
+high. Every frame is longer than 16 bytes, so a port holds at most one frame
+that has not started. For example, a 100-byte frame leaves in 25 beats. If the
+MAC takes its 21st beat in cycle t, 16 bytes are left, and the port can take
+the next frame from cycle t + 1 on. When a pause rises, the frames still sent
+are the frame on the wire and at most one frame taken in its last 16 bytes. A
+lossless queue that is eligible in the cycle of a take is served before any
+best-effort queue, whatever was eligible earlier.
 
 When the egress port can take another frame:
 
@@ -403,7 +413,8 @@ When the egress port can take another frame:
 A disabled egress port (``TX_EN`` clear, sampled when a frame is taken) still
 takes frames from its queues in this order and releases them without sending
 them, counting each in ``TX_FLUSH``. This is how software flushes a port whose
-link is down.
+link is down. Its takes do not wait for the 16-byte window, so it flushes its
+queues while a frame taken before ``TX_EN`` was cleared is still leaving.
 
 Egress editing
 --------------

@@ -19,6 +19,11 @@ package kf_egr_pkg;
 
   typedef logic [FRAME_WORDS_W-1:0] frame_words_t;
 
+  // A port takes its next frame once the frames it has taken have at most
+  // this many edited bytes left to hand to the MAC
+  localparam int PICK_WINDOW_BYTES = 16;
+  localparam int SEND_BYTES_W = LEN_W + 1;
+
   // Port settings taken with each frame from the queue
   typedef struct packed {
     red_mode_t   red_mode;

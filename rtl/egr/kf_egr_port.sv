@@ -2,6 +2,8 @@
 // editor rewrites its tags on the 32-bit stream and the output stage drives
 // the MAC. A frame's edit plan is computed once when its word reads start and
 // waits in a small FIFO beside the word FIFO until the editor reaches it.
+// The port asks for its next frame only when the frames it has taken have at
+// most PICK_WINDOW_BYTES left for the MAC, so a late lossless frame still wins.
 // The size parameter shadows the package default so reduced builds can set it
 /* verilator lint_off VARHIDDEN */
 module kf_egr_port
@@ -98,6 +100,13 @@ module kf_egr_port
   logic                         sent_valid;
   len_t                         sent_len;
 
+  logic      [SEND_BYTES_W-1:0] send_bytes_r;
+  logic      [SEND_BYTES_W-1:0] send_bytes_nxt;
+  logic      [SEND_BYTES_W-1:0] send_bytes_left;
+  logic      [SEND_BYTES_W-1:0] beat_bytes;
+  logic                         beat_taken;
+  logic                         window_open;
+
   // Reader
   kf_egr_read #(
       .PORT           (PORT),
@@ -106,6 +115,7 @@ module kf_egr_port
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_cfg          (i_cfg),
+      .i_window_open  (window_open),
       .o_ready        (o_ready),
       .i_head_valid   (i_head_valid),
       .i_head_cell    (i_head_cell),
@@ -212,6 +222,26 @@ module kf_egr_port
       .o_sent_len  (sent_len)
   );
 
+  // Bytes left for the MAC
+  // A plan adds its whole edited length when it is pushed, and every beat
+  // the MAC takes removes its bytes. The window is judged without the plan
+  // pushed in the same cycle, which is never shorter than a minimum frame.
+  always_comb begin
+    beat_taken = o_tvalid && i_tready && !o_tuser;
+    beat_bytes = SEND_BYTES_W'($countones(o_tkeep));
+    send_bytes_left = send_bytes_r - (beat_taken ? beat_bytes : '0);
+    send_bytes_nxt = send_bytes_left + (frame_valid ? SEND_BYTES_W'(frame_plan.len_out) : '0);
+    window_open = !frame_valid && (send_bytes_left <= SEND_BYTES_W'(PICK_WINDOW_BYTES));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      send_bytes_r <= '0;
+    end else begin
+      send_bytes_r <= send_bytes_nxt;
+    end
+  end
+
   // Statistics events. A flush waits one cycle when it meets a sent frame,
   // because both share the length field.
   assign flush_ready      = !sent_valid;
@@ -224,6 +254,15 @@ module kf_egr_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_rsp |-> (!word_full || word_pop));
   a_plan_fifo_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_valid |-> !plan_full);
+  a_send_bytes_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_taken |-> (send_bytes_r >= beat_bytes));
+  a_send_bytes_planned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (send_bytes_r == '0) |-> (plan_empty && !(o_tvalid && !o_tuser)));
+  a_window_below_min_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    window_open |-> (plan_count <= PLAN_COUNT_W'(1)));
   a_words_for_plans :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !word_empty |-> !plan_empty);
 

@@ -19,6 +19,9 @@ module kf_egr_read
     input cfg_t i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Taken frames have at most the pick window left for the MAC
+    input logic i_window_open,
+
     // Next frame from the queue manager
     output logic  o_ready,
     input  logic  i_head_valid,
@@ -230,10 +233,10 @@ module kf_egr_read
       end
     endcase
 
-    // Take the next frame only once the active one has issued its last word
-    // read. Picking earlier would commit the port to a best-effort frame that
-    // a lossless frame arriving meanwhile must then wait behind.
-    ready_nxt = (pend_state_nxt == PEND_IDLE) && !act_valid_nxt;
+    // Take the next frame only near the end of the one being sent, so that a
+    // lossless frame arriving meanwhile is not left behind a best-effort pick.
+    // A disabled port sends nothing, and its flushes need no window.
+    ready_nxt = (pend_state_nxt == PEND_IDLE) && (i_window_open || !i_cfg.port[PORT].tx_en);
   end
 
   // Word requests

@@ -1,8 +1,11 @@
 // Egress scheduler of one port.
 // Lossless classes are served by strict priority, highest class first. The
 // best-effort classes share what is left by deficit weighted round robin with
-// byte quanta, taking one step of the round per cycle. A pick waits until the
-// length of the previous frame has come back, so the deficits are current.
+// byte quanta. The pointer makes at most one full turn per cycle: it stops at
+// the first class it would serve and applies the steps of every class it
+// passes, so a pick costs one cycle, or two when the turn must add quanta.
+// A pick waits until the length of the previous frame has come back, so the
+// deficits are current.
 module kf_sched
   import kf_tm_pkg::*;
 #(
@@ -54,6 +57,12 @@ module kf_sched
   logic                       strict_pick;
   class_t                     strict_class;
   logic                       rr_pick;
+  logic     [NUM_CLASSES-1:0] rr_credit;
+  logic     [NUM_CLASSES-1:0] rr_passed;
+  logic                       rr_found;
+  class_t                     rr_class;
+  class_t                     rr_distance;
+  class_t                     rr_stop;
 
   // Eligibility
   always_comb begin
@@ -77,25 +86,52 @@ module kf_sched
     strict_pick = can_pick && (strict_ready != '0);
   end
 
-  // Deficit round robin, one step per cycle
+  // Deficit round robin
+  // The classes are visited from the pointer downward. The first eligible
+  // class with a positive deficit is served. Every class visited before it
+  // takes its step: an eligible class adds its quantum, an empty one clears
+  // its deficit. Without such a class the turn ends back at the pointer.
+  always_comb begin
+    rr_credit = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      rr_credit[c] = rr_ready[c] && (deficit_r[c] > 0);
+    end
+
+    rr_found = 1'b0;
+    rr_class = rr_r;
+    rr_stop  = '0;
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      if (!rr_found && rr_credit[rr_r-class_t'(k)]) begin
+        rr_found = 1'b1;
+        rr_class = rr_r - class_t'(k);
+        rr_stop  = class_t'(k);
+      end
+    end
+
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      rr_distance  = rr_r - class_t'(c);
+      rr_passed[c] = !rr_found || (rr_distance < rr_stop);
+    end
+  end
+
   always_comb begin
     deficit_nxt = deficit_r;
     rr_nxt      = rr_r;
     rr_pick     = 1'b0;
 
     if (can_pick && !strict_pick && (rr_ready != '0)) begin
-      if (rr_ready[rr_r]) begin
-        if (deficit_r[rr_r] > 0) begin
-          rr_pick = 1'b1;
-        end else begin
-          deficit_nxt[rr_r] = deficit_r[rr_r] + $signed({2'b00, i_cfg.port[PORT].quantum[rr_r]});
-          rr_nxt            = rr_r - 1'b1;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (rr_passed[c]) begin
+          if (rr_ready[c]) begin
+            deficit_nxt[c] = deficit_r[c] + $signed({2'b00, i_cfg.port[PORT].quantum[c]});
+          end else if (!lossless[c] && !i_nonempty[c]) begin
+            deficit_nxt[c] = '0;
+          end
         end
-      end else begin
-        if (!lossless[rr_r] && !i_nonempty[rr_r]) begin
-          deficit_nxt[rr_r] = '0;
-        end
-        rr_nxt = rr_r - 1'b1;
+      end
+      if (rr_found) begin
+        rr_pick = 1'b1;
+        rr_nxt  = rr_class;
       end
     end
 
@@ -109,7 +145,7 @@ module kf_sched
   // Pick
   always_comb begin
     o_deq_valid    = strict_pick || rr_pick;
-    o_deq_class    = strict_pick ? strict_class : rr_r;
+    o_deq_class    = strict_pick ? strict_class : rr_class;
     info_wait_nxt  = o_deq_valid || (info_wait_r && !i_info_valid);
     pick_rr_nxt    = o_deq_valid ? rr_pick : pick_rr_r;
     pick_class_nxt = o_deq_valid ? o_deq_class : pick_class_r;
@@ -139,6 +175,14 @@ module kf_sched
   a_pick_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_deq_valid |-> (i_nonempty[o_deq_class] && !paused[o_deq_class]));
+
+  a_best_effort_behind_lossless :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (o_deq_valid && !lossless[o_deq_class]) |-> (strict_ready == '0));
+
+  a_round_serves_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   rr_pick |-> (deficit_r[o_deq_class] > 0));
 
   a_one_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_deq_valid |-> !info_wait_r);
