@@ -17,15 +17,17 @@ module kf_egr_port
     input logic i_rst_n,
     input cfg_t i_cfg,
 
-    // Next frame from the queue manager
+    // Next frame from the queue manager, with the class's lossless flag
     output logic  o_ready,
     input  logic  i_head_valid,
     input  cell_t i_head_cell,
+    input  logic  i_head_lossless,
 
     // Metadata read
     output logic  o_meta_rd_valid,
     input  logic  i_meta_rd_ready,
     output cell_t o_meta_rd_cell,
+    output logic  o_meta_rd_lossless,
     input  logic  i_meta_rd_rsp,
     input  meta_t i_meta_rd_data,
 
@@ -33,6 +35,7 @@ module kf_egr_port
     output logic  o_link_rd_valid,
     input  logic  i_link_rd_ready,
     output cell_t o_link_rd_cell,
+    output logic  o_link_rd_lossless,
     input  logic  i_link_rd_rsp,
     input  cell_t i_link_rd_data,
 
@@ -106,46 +109,51 @@ module kf_egr_port
   logic      [SEND_BYTES_W-1:0] beat_bytes;
   logic                         beat_taken;
   logic                         window_open;
+  logic                         early_word;
 
   // Reader
   kf_egr_read #(
       .PORT           (PORT),
       .WORD_FIFO_DEPTH(WORD_FIFO_DEPTH)
   ) u_read (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_cfg          (i_cfg),
-      .i_window_open  (window_open),
-      .o_ready        (o_ready),
-      .i_head_valid   (i_head_valid),
-      .i_head_cell    (i_head_cell),
-      .o_meta_rd_valid(o_meta_rd_valid),
-      .i_meta_rd_ready(i_meta_rd_ready),
-      .o_meta_rd_cell (o_meta_rd_cell),
-      .i_meta_rd_rsp  (i_meta_rd_rsp),
-      .i_meta_rd_data (i_meta_rd_data),
-      .o_link_rd_valid(o_link_rd_valid),
-      .i_link_rd_ready(i_link_rd_ready),
-      .o_link_rd_cell (o_link_rd_cell),
-      .i_link_rd_rsp  (i_link_rd_rsp),
-      .i_link_rd_data (i_link_rd_data),
-      .o_rd_valid     (o_rd_valid),
-      .i_rd_ready     (i_rd_ready),
-      .o_rd_req       (o_rd_req),
-      .i_rd_rsp       (i_rd_rsp),
-      .i_word_count   (word_count),
-      .o_rel_valid    (o_rel_valid),
-      .i_rel_ready    (i_rel_ready),
-      .o_rel_cell     (o_rel_cell),
-      .o_info_valid   (o_info_valid),
-      .o_info         (o_info),
-      .o_frame_valid  (frame_valid),
-      .i_frame_ready  (frame_ready),
-      .o_frame_meta   (frame_meta),
-      .o_frame_cfg    (frame_cfg),
-      .o_flush_valid  (flush_valid),
-      .i_flush_ready  (flush_ready),
-      .o_flush_len    (flush_len)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (i_cfg),
+      .i_window_open     (window_open),
+      .o_ready           (o_ready),
+      .i_head_valid      (i_head_valid),
+      .i_head_cell       (i_head_cell),
+      .i_head_lossless   (i_head_lossless),
+      .o_meta_rd_valid   (o_meta_rd_valid),
+      .i_meta_rd_ready   (i_meta_rd_ready),
+      .o_meta_rd_cell    (o_meta_rd_cell),
+      .o_meta_rd_lossless(o_meta_rd_lossless),
+      .i_meta_rd_rsp     (i_meta_rd_rsp),
+      .i_meta_rd_data    (i_meta_rd_data),
+      .o_link_rd_valid   (o_link_rd_valid),
+      .i_link_rd_ready   (i_link_rd_ready),
+      .o_link_rd_cell    (o_link_rd_cell),
+      .o_link_rd_lossless(o_link_rd_lossless),
+      .i_link_rd_rsp     (i_link_rd_rsp),
+      .i_link_rd_data    (i_link_rd_data),
+      .o_rd_valid        (o_rd_valid),
+      .i_rd_ready        (i_rd_ready),
+      .o_rd_req          (o_rd_req),
+      .i_rd_rsp          (i_rd_rsp),
+      .i_word_count      (word_count),
+      .o_rel_valid       (o_rel_valid),
+      .i_rel_ready       (i_rel_ready),
+      .o_rel_cell        (o_rel_cell),
+      .o_info_valid      (o_info_valid),
+      .o_info            (o_info),
+      .o_frame_valid     (frame_valid),
+      .i_frame_ready     (frame_ready),
+      .o_frame_meta      (frame_meta),
+      .o_frame_cfg       (frame_cfg),
+      .o_flush_valid     (flush_valid),
+      .i_flush_ready     (flush_ready),
+      .o_flush_len       (flush_len),
+      .o_early_word      (early_word)
   );
 
   // Frame plans
@@ -263,8 +271,14 @@ module kf_egr_port
   a_window_below_min_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     window_open |-> (plan_count <= PLAN_COUNT_W'(1)));
+  // A word without a plan can only be word 0 of the pending frame, read
+  // ahead of its metadata
   a_words_for_plans :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !word_empty |-> !plan_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !word_empty |-> (!plan_empty || ((word_count == WORD_COUNT_W'(1)) && early_word)));
+  a_reads_for_plans :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    plan_empty |-> ((int'(word_count) + int'(u_read.tag_count)) <= int'(early_word)));
 
   // The edit adds at most a tag and an HSR tag or a trailer and pads to 60
   a_plan_len :

@@ -1,9 +1,11 @@
 // Egress reader. A dequeued head waits in the pending slot for its metadata,
 // so one frame is prefetched while the active frame issues its word reads.
-// The active frame reads words 0 to ceil(len/32)-1 cell after cell and reads
-// each cell's link as soon as the cell becomes current. A word is requested
-// only when the word FIFO has room for every outstanding response, and the
-// head cell is released when the response to the last word has arrived.
+// The metadata read and the read of word 0 go out in the cycle the head
+// arrives, word 0 only once the active frame has issued its last read. The
+// active frame reads the remaining words cell after cell and reads each
+// cell's link as soon as the cell becomes current. A word is requested only
+// when the word FIFO has room for every outstanding response, and the head
+// cell is released when the response to the last word has arrived.
 module kf_egr_read
   import kf_tm_pkg::*;
   import kf_egr_pkg::*;
@@ -22,15 +24,17 @@ module kf_egr_read
     // Taken frames have at most the pick window left for the MAC
     input logic i_window_open,
 
-    // Next frame from the queue manager
+    // Next frame from the queue manager, with the class's lossless flag
     output logic  o_ready,
     input  logic  i_head_valid,
     input  cell_t i_head_cell,
+    input  logic  i_head_lossless,
 
     // Metadata read
     output logic  o_meta_rd_valid,
     input  logic  i_meta_rd_ready,
     output cell_t o_meta_rd_cell,
+    output logic  o_meta_rd_lossless,
     input  logic  i_meta_rd_rsp,
     input  meta_t i_meta_rd_data,
 
@@ -38,6 +42,7 @@ module kf_egr_read
     output logic  o_link_rd_valid,
     input  logic  i_link_rd_ready,
     output cell_t o_link_rd_cell,
+    output logic  o_link_rd_lossless,
     input  logic  i_link_rd_rsp,
     input  cell_t i_link_rd_data,
 
@@ -66,7 +71,10 @@ module kf_egr_read
     // Frame flushed by a disabled port
     output logic o_flush_valid,
     input  logic i_flush_ready,
-    output len_t o_flush_len
+    output len_t o_flush_len,
+
+    // Word 0 of the pending frame requested before its plan
+    output logic o_early_word
 );
 
   localparam int REL_FIFO_DEPTH = 2;
@@ -80,6 +88,13 @@ module kf_egr_read
     PEND_READY,
     PEND_PLAN
   } pend_state_t;
+
+  typedef enum logic [1:0] {
+    EARLY_NONE,
+    EARLY_WAIT,
+    EARLY_REQ,
+    EARLY_DONE
+  } early_state_t;
 
   typedef enum logic [1:0] {
     LINK_IDLE,
@@ -100,6 +115,10 @@ module kf_egr_read
   cell_t                           pend_cell_nxt;
   logic                            pend_flush_r;
   logic                            pend_flush_nxt;
+  logic                            pend_lossless_r;
+  logic                            pend_lossless_nxt;
+  early_state_t                    early_state_r;
+  early_state_t                    early_state_nxt;
   egr_cfg_t                        pend_cfg_r;
   egr_cfg_t                        pend_cfg_nxt;
   meta_t                           pend_meta_r;
@@ -156,10 +175,15 @@ module kf_egr_read
   logic                            rel_full;
   logic         [ REL_COUNT_W-1:0] rel_count;
 
+  logic                            head_take;
+  logic                            head_flush;
   logic                            meta_bypass;
   logic                            pend_to_act;
   len_t                            act_len;
-  logic                            act_lossless;
+  logic                            early_room;
+  logic                            early_valid;
+  logic                            early_fire;
+  logic                            act_rd_valid;
   logic                            pend_flushed;
   logic                            new_cell;
   logic                            cell_ok;
@@ -167,6 +191,7 @@ module kf_egr_read
   logic                            last_word;
   logic                            rel_room;
   logic                            rd_fire;
+  logic                            act_fire;
   logic         [  CELL_IDX_W-1:0] last_cell_idx;
   frame_words_t                    frame_words;
 
@@ -175,10 +200,14 @@ module kf_egr_read
     pend_state_nxt = pend_state_r;
     pend_cell_nxt = pend_cell_r;
     pend_flush_nxt = pend_flush_r;
+    pend_lossless_nxt = pend_lossless_r;
     pend_cfg_nxt = pend_cfg_r;
     pend_meta_nxt = pend_meta_r;
     info_valid_nxt = 1'b0;
     info_nxt = info_r;
+
+    head_take = (pend_state_r == PEND_IDLE) && i_head_valid;
+    head_flush = !i_cfg.port[PORT].tx_en;
 
     // The metadata response can start the active frame in its own cycle. Its
     // plan is then pushed one cycle later from the captured metadata, to keep
@@ -188,16 +217,16 @@ module kf_egr_read
     pend_to_act = meta_bypass
         || ((pend_state_r == PEND_READY) && !pend_flush_r && !act_valid_r && i_frame_ready);
     act_len = meta_bypass ? i_meta_rd_data.len : pend_meta_r.len;
-    act_lossless = meta_bypass ? i_meta_rd_data.lossless : pend_meta_r.lossless;
     pend_flushed = (pend_state_r == PEND_READY) && pend_flush_r && !flush_rel_valid_r
         && i_flush_ready;
 
     case (pend_state_r)
       PEND_IDLE: begin
-        if (i_head_valid) begin
-          pend_state_nxt          = PEND_META_REQ;
+        if (head_take) begin
+          pend_state_nxt          = i_meta_rd_ready ? PEND_META_WAIT : PEND_META_REQ;
           pend_cell_nxt           = i_head_cell;
-          pend_flush_nxt          = !i_cfg.port[PORT].tx_en;
+          pend_flush_nxt          = head_flush;
+          pend_lossless_nxt       = i_head_lossless;
           pend_cfg_nxt.red_mode   = i_cfg.red_mode;
           pend_cfg_nxt.vlan_mode  = i_cfg.port[PORT].vlan_mode;
           pend_cfg_nxt.pcp_remark = i_cfg.port[PORT].pcp_remark;
@@ -233,6 +262,36 @@ module kf_egr_read
       end
     endcase
 
+    // Early word 0
+    // A request still waiting for its ready when the frame becomes active is
+    // taken over by the active frame, which asks for the same word.
+    early_state_nxt = early_state_r;
+    case (early_state_r)
+      EARLY_NONE: begin
+        if (head_take && !head_flush) begin
+          early_state_nxt = early_fire ? EARLY_DONE : (early_valid ? EARLY_REQ : EARLY_WAIT);
+        end
+      end
+      EARLY_WAIT: begin
+        if (early_valid) begin
+          early_state_nxt = early_fire ? EARLY_DONE : EARLY_REQ;
+        end
+      end
+      EARLY_REQ: begin
+        if (early_fire) begin
+          early_state_nxt = EARLY_DONE;
+        end
+      end
+      EARLY_DONE: begin
+      end
+      default: begin
+        early_state_nxt = EARLY_NONE;
+      end
+    endcase
+    if ((pend_to_act && (early_state_nxt != EARLY_DONE)) || o_frame_valid) begin
+      early_state_nxt = EARLY_NONE;
+    end
+
     // Take the next frame only near the end of the one being sent, so that a
     // lossless frame arriving meanwhile is not left behind a best-effort pick.
     // A disabled port sends nothing, and its flushes need no window.
@@ -241,23 +300,37 @@ module kf_egr_read
 
   // Word requests
   always_comb begin
-    frame_words       = frame_words_t'((32'(act_len) + WORD_BYTES - 1) >> WORD_OFFSET_W);
-    last_cell_idx     = act_last_word_r[FRAME_WORDS_W-1:WORD_IDX_W];
-    new_cell          = act_word_r[FRAME_WORDS_W-1:WORD_IDX_W] != act_cell_idx_r;
-    cell_ok           = !new_cell || (link_state_r == LINK_HAVE);
-    word_room         = (int'(i_word_count) + int'(tag_count)) < WORD_FIFO_DEPTH;
-    last_word         = act_word_r == act_last_word_r;
-    rel_room          = (int'(rel_count) + int'(last_pending_r)) < REL_FIFO_DEPTH;
+    frame_words = frame_words_t'((32'(act_len) + WORD_BYTES - 1) >> WORD_OFFSET_W);
+    last_cell_idx = act_last_word_r[FRAME_WORDS_W-1:WORD_IDX_W];
+    new_cell = act_word_r[FRAME_WORDS_W-1:WORD_IDX_W] != act_cell_idx_r;
+    cell_ok = !new_cell || (link_state_r == LINK_HAVE);
+    word_room = (int'(i_word_count) + int'(tag_count)) < WORD_FIFO_DEPTH;
+    last_word = act_word_r == act_last_word_r;
+    rel_room = (int'(rel_count) + int'(last_pending_r)) < REL_FIFO_DEPTH;
+    act_rd_valid = act_valid_r && cell_ok && word_room && (!last_word || rel_room);
 
-    o_rd_valid        = act_valid_r && cell_ok && word_room && (!last_word || rel_room);
-    o_rd_req.cell_id  = new_cell ? link_next_r : act_cell_r;
-    o_rd_req.word     = act_word_r[WORD_IDX_W-1:0];
-    o_rd_req.lossless = act_lossless_r;
-    rd_fire           = o_rd_valid && i_rd_ready;
+    // Word 0 of the pending frame goes after the last read of the active one
+    early_room = !act_valid_r && word_room;
+    early_valid = early_room && ((head_take && !head_flush) || (early_state_r == EARLY_WAIT)
+        || (early_state_r == EARLY_REQ));
 
-    tag_push          = rd_fire;
-    tag_in.last       = last_word;
-    tag_in.head       = act_head_r;
+    if (act_valid_r) begin
+      o_rd_req.cell_id  = new_cell ? link_next_r : act_cell_r;
+      o_rd_req.word     = act_word_r[WORD_IDX_W-1:0];
+      o_rd_req.lossless = act_lossless_r;
+    end else begin
+      o_rd_req.cell_id  = head_take ? i_head_cell : pend_cell_r;
+      o_rd_req.word     = '0;
+      o_rd_req.lossless = head_take ? i_head_lossless : pend_lossless_r;
+    end
+    o_rd_valid  = act_rd_valid || early_valid;
+    rd_fire     = o_rd_valid && i_rd_ready;
+    act_fire    = act_rd_valid && i_rd_ready;
+    early_fire  = early_valid && i_rd_ready;
+
+    tag_push    = rd_fire;
+    tag_in.last = act_valid_r && last_word;
+    tag_in.head = act_valid_r ? act_head_r : o_rd_req.cell_id;
   end
 
   // Active frame and link reads
@@ -277,13 +350,13 @@ module kf_egr_read
       act_head_nxt      = pend_cell_r;
       act_cell_nxt      = pend_cell_r;
       act_cell_idx_nxt  = '0;
-      act_word_nxt      = '0;
+      act_word_nxt      = frame_words_t'((early_state_r == EARLY_DONE) || early_fire);
       act_last_word_nxt = frame_words - 1'b1;
-      act_lossless_nxt  = act_lossless;
+      act_lossless_nxt  = pend_lossless_r;
       link_state_nxt    = (frame_words > frame_words_t'(WORDS_PER_CELL)) ? LINK_REQ : LINK_IDLE;
     end
 
-    if (rd_fire) begin
+    if (act_fire) begin
       act_word_nxt = act_word_r + 1'b1;
       if (last_word) begin
         act_valid_nxt = 1'b0;
@@ -318,7 +391,7 @@ module kf_egr_read
   // Releases
   always_comb begin
     rel_push = i_rd_rsp && tag_out.last;
-    last_pending_nxt = last_pending_r + REL_COUNT_W'(rd_fire && last_word) - REL_COUNT_W'(rel_push);
+    last_pending_nxt = last_pending_r + REL_COUNT_W'(act_fire && last_word) - REL_COUNT_W'(rel_push);
     flush_rel_valid_nxt = flush_rel_valid_r;
     flush_rel_cell_nxt = flush_rel_cell_r;
     rel_valid_nxt = rel_valid_r;
@@ -380,6 +453,8 @@ module kf_egr_read
       pend_state_r      <= PEND_IDLE;
       pend_cell_r       <= '0;
       pend_flush_r      <= 1'b0;
+      pend_lossless_r   <= 1'b0;
+      early_state_r     <= EARLY_NONE;
       pend_cfg_r        <= '0;
       pend_meta_r       <= '0;
       ready_r           <= 1'b0;
@@ -403,6 +478,8 @@ module kf_egr_read
       pend_state_r      <= pend_state_nxt;
       pend_cell_r       <= pend_cell_nxt;
       pend_flush_r      <= pend_flush_nxt;
+      pend_lossless_r   <= pend_lossless_nxt;
+      early_state_r     <= early_state_nxt;
       pend_cfg_r        <= pend_cfg_nxt;
       pend_meta_r       <= pend_meta_nxt;
       ready_r           <= ready_nxt;
@@ -427,10 +504,12 @@ module kf_egr_read
 
   // Outputs
   assign o_ready = ready_r;
-  assign o_meta_rd_valid = (pend_state_r == PEND_META_REQ);
-  assign o_meta_rd_cell = pend_cell_r;
+  assign o_meta_rd_valid = (pend_state_r == PEND_META_REQ) || head_take;
+  assign o_meta_rd_cell = head_take ? i_head_cell : pend_cell_r;
+  assign o_meta_rd_lossless = head_take ? i_head_lossless : pend_lossless_r;
   assign o_link_rd_valid = (link_state_r == LINK_REQ);
   assign o_link_rd_cell = act_cell_r;
+  assign o_link_rd_lossless = act_lossless_r;
   assign o_rel_valid = rel_valid_r;
   assign o_rel_cell = rel_cell_r;
   assign o_info_valid = info_valid_r;
@@ -441,12 +520,24 @@ module kf_egr_read
   assign o_frame_cfg = pend_cfg_r;
   assign o_flush_valid = (pend_state_r == PEND_READY) && pend_flush_r && !flush_rel_valid_r;
   assign o_flush_len = pend_meta_r.len;
+  assign o_early_word = (early_state_r == EARLY_DONE);
 
 `ifndef SYNTHESIS
   // Handshakes
   a_head_when_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 
     i_head_valid |-> (pend_state_r == PEND_IDLE));
+  a_early_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (pend_state_r == PEND_IDLE) |-> (early_state_r == EARLY_NONE));
+  a_early_not_flushed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (early_state_r != EARLY_NONE) |-> !pend_flush_r);
+  a_early_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (early_state_r == EARLY_REQ) |-> early_valid);
+  a_one_read_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(act_rd_valid && early_valid));
   a_meta_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 
     i_meta_rd_rsp |-> (pend_state_r == PEND_META_WAIT));
@@ -499,7 +590,7 @@ module kf_egr_read
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_push |-> (i_rd_rsp && tag_out.last));
   a_cell_advance_linked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (rd_fire && new_cell) |-> (link_state_r == LINK_HAVE));
+    (act_fire && new_cell) |-> (link_state_r == LINK_HAVE));
 `endif
 
 endmodule

@@ -24,6 +24,8 @@ module kf_sched
     input  logic                     i_egr_ready,
     output logic                     o_deq_valid,
     output class_t                   o_deq_class,
+    // Lossless flag of the last pick's class, from the cycle after the pick
+    output logic                     o_pick_lossless,
 
     // Length of each dequeued frame, after its metadata read
     input logic      i_info_valid,
@@ -48,6 +50,8 @@ module kf_sched
   logic                       pick_rr_nxt;
   class_t                     pick_class_r;
   class_t                     pick_class_nxt;
+  logic                       pick_lossless_r;
+  logic                       pick_lossless_nxt;
 
   logic     [NUM_CLASSES-1:0] paused;
   logic     [NUM_CLASSES-1:0] lossless;
@@ -149,23 +153,28 @@ module kf_sched
     info_wait_nxt  = o_deq_valid || (info_wait_r && !i_info_valid);
     pick_rr_nxt    = o_deq_valid ? rr_pick : pick_rr_r;
     pick_class_nxt = o_deq_valid ? o_deq_class : pick_class_r;
+    pick_lossless_nxt = o_deq_valid ? strict_pick : pick_lossless_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      deficit_r    <= '0;
-      rr_r         <= class_t'(NUM_CLASSES - 1);
-      info_wait_r  <= 1'b0;
-      pick_rr_r    <= 1'b0;
-      pick_class_r <= '0;
+      deficit_r       <= '0;
+      rr_r            <= class_t'(NUM_CLASSES - 1);
+      info_wait_r     <= 1'b0;
+      pick_rr_r       <= 1'b0;
+      pick_class_r    <= '0;
+      pick_lossless_r <= 1'b0;
     end else begin
-      deficit_r    <= deficit_nxt;
-      rr_r         <= rr_nxt;
-      info_wait_r  <= info_wait_nxt;
-      pick_rr_r    <= pick_rr_nxt;
-      pick_class_r <= pick_class_nxt;
+      deficit_r       <= deficit_nxt;
+      rr_r            <= rr_nxt;
+      info_wait_r     <= info_wait_nxt;
+      pick_rr_r       <= pick_rr_nxt;
+      pick_class_r    <= pick_class_nxt;
+      pick_lossless_r <= pick_lossless_nxt;
     end
   end
+
+  assign o_pick_lossless = pick_lossless_r;
 
 `ifndef SYNTHESIS
   a_pick_ready :

@@ -106,14 +106,17 @@ module kf_tm_top
   cell_t       [NUM_PORTS-1:0]                  deq_cell;
   logic        [NUM_PORTS-1:0][NUM_CLASSES-1:0] nonempty;
   logic        [NUM_PORTS-1:0]                  egr_ready;
+  logic        [NUM_PORTS-1:0]                  pick_lossless;
   logic        [NUM_PORTS-1:0]                  meta_rd_valid;
   logic        [NUM_PORTS-1:0]                  meta_rd_ready;
   cell_t       [NUM_PORTS-1:0]                  meta_rd_cell;
+  logic        [NUM_PORTS-1:0]                  meta_rd_lossless;
   logic        [NUM_PORTS-1:0]                  meta_rd_rsp;
   meta_t                                        meta_rd_data;
   logic        [NUM_PORTS-1:0]                  link_rd_valid;
   logic        [NUM_PORTS-1:0]                  link_rd_ready;
   cell_t       [NUM_PORTS-1:0]                  link_rd_cell;
+  logic        [NUM_PORTS-1:0]                  link_rd_lossless;
   logic        [NUM_PORTS-1:0]                  link_rd_rsp;
   cell_t                                        link_rd_data;
   logic        [NUM_PORTS-1:0]                  rd_valid;
@@ -413,6 +416,7 @@ module kf_tm_top
       .i_egr_ready  (egr_ready[p]),
       .o_deq_valid  (deq_valid[p]),
       .o_deq_class  (deq_class[p]),
+      .o_pick_lossless(pick_lossless[p]),
       .i_info_valid (info_valid[p]),
       .i_info       (info[p])
     );
@@ -427,14 +431,17 @@ module kf_tm_top
       .o_ready        (egr_ready[p]),
       .i_head_valid   (deq_rsp_valid[p]),
       .i_head_cell    (deq_cell[p]),
+      .i_head_lossless(pick_lossless[p]),
       .o_meta_rd_valid(meta_rd_valid[p]),
       .i_meta_rd_ready(meta_rd_ready[p]),
       .o_meta_rd_cell (meta_rd_cell[p]),
+      .o_meta_rd_lossless(meta_rd_lossless[p]),
       .i_meta_rd_rsp  (meta_rd_rsp[p]),
       .i_meta_rd_data (meta_rd_data),
       .o_link_rd_valid(link_rd_valid[p]),
       .i_link_rd_ready(link_rd_ready[p]),
       .o_link_rd_cell (link_rd_cell[p]),
+      .o_link_rd_lossless(link_rd_lossless[p]),
       .i_link_rd_rsp  (link_rd_rsp[p]),
       .i_link_rd_data (link_rd_data),
       .o_rd_valid     (rd_valid[p]),
