@@ -110,6 +110,7 @@ module kf_egr_port
   logic                         beat_taken;
   logic                         window_open;
   logic                         early_word;
+  logic                         port_idle;
 
   // Reader
   kf_egr_read #(
@@ -124,6 +125,7 @@ module kf_egr_port
       .i_head_valid      (i_head_valid),
       .i_head_cell       (i_head_cell),
       .i_head_lossless   (i_head_lossless),
+      .i_port_idle       (port_idle),
       .o_meta_rd_valid   (o_meta_rd_valid),
       .i_meta_rd_ready   (i_meta_rd_ready),
       .o_meta_rd_cell    (o_meta_rd_cell),
@@ -240,6 +242,7 @@ module kf_egr_port
     send_bytes_left = send_bytes_r - (beat_taken ? beat_bytes : '0);
     send_bytes_nxt = send_bytes_left + (frame_valid ? SEND_BYTES_W'(frame_plan.len_out) : '0);
     window_open = !frame_valid && (send_bytes_left <= SEND_BYTES_W'(PICK_WINDOW_BYTES));
+    port_idle = send_bytes_r == '0;
   end
 
   always_ff @(posedge i_clk) begin

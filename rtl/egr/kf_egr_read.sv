@@ -5,7 +5,8 @@
 // active frame reads the remaining words cell after cell and reads each
 // cell's link as soon as the cell becomes current. A word is requested only
 // when the word FIFO has room for every outstanding response, and the head
-// cell is released when the response to the last word has arrived.
+// cell is released when the response to the last word has arrived. Reads ask
+// for lossless priority only for a lossless frame taken by an idle port.
 module kf_egr_read
   import kf_tm_pkg::*;
   import kf_egr_pkg::*;
@@ -29,6 +30,8 @@ module kf_egr_read
     input  logic  i_head_valid,
     input  cell_t i_head_cell,
     input  logic  i_head_lossless,
+    // Nothing taken earlier is left to send
+    input  logic  i_port_idle,
 
     // Metadata read
     output logic  o_meta_rd_valid,
@@ -115,8 +118,8 @@ module kf_egr_read
   cell_t                           pend_cell_nxt;
   logic                            pend_flush_r;
   logic                            pend_flush_nxt;
-  logic                            pend_lossless_r;
-  logic                            pend_lossless_nxt;
+  logic                            pend_urgent_r;
+  logic                            pend_urgent_nxt;
   early_state_t                    early_state_r;
   early_state_t                    early_state_nxt;
   egr_cfg_t                        pend_cfg_r;
@@ -143,8 +146,8 @@ module kf_egr_read
   frame_words_t                    act_word_nxt;
   frame_words_t                    act_last_word_r;
   frame_words_t                    act_last_word_nxt;
-  logic                            act_lossless_r;
-  logic                            act_lossless_nxt;
+  logic                            act_urgent_r;
+  logic                            act_urgent_nxt;
   link_state_t                     link_state_r;
   link_state_t                     link_state_nxt;
   cell_t                           link_next_r;
@@ -176,6 +179,7 @@ module kf_egr_read
   logic         [ REL_COUNT_W-1:0] rel_count;
 
   logic                            head_take;
+  logic                            head_urgent;
   logic                            head_flush;
   logic                            meta_bypass;
   logic                            pend_to_act;
@@ -200,13 +204,17 @@ module kf_egr_read
     pend_state_nxt = pend_state_r;
     pend_cell_nxt = pend_cell_r;
     pend_flush_nxt = pend_flush_r;
-    pend_lossless_nxt = pend_lossless_r;
+    pend_urgent_nxt = pend_urgent_r;
     pend_cfg_nxt = pend_cfg_r;
     pend_meta_nxt = pend_meta_r;
     info_valid_nxt = 1'b0;
     info_nxt = info_r;
 
     head_take = (pend_state_r == PEND_IDLE) && i_head_valid;
+
+    // A busy port cannot start the frame before the one in progress ends, so
+    // only an idle port's lossless frame reads ahead of the best-effort ones.
+    head_urgent = i_head_lossless && i_port_idle;
     head_flush = !i_cfg.port[PORT].tx_en;
 
     // The metadata response can start the active frame in its own cycle. Its
@@ -226,7 +234,7 @@ module kf_egr_read
           pend_state_nxt          = i_meta_rd_ready ? PEND_META_WAIT : PEND_META_REQ;
           pend_cell_nxt           = i_head_cell;
           pend_flush_nxt          = head_flush;
-          pend_lossless_nxt       = i_head_lossless;
+          pend_urgent_nxt         = head_urgent;
           pend_cfg_nxt.red_mode   = i_cfg.red_mode;
           pend_cfg_nxt.vlan_mode  = i_cfg.port[PORT].vlan_mode;
           pend_cfg_nxt.pcp_remark = i_cfg.port[PORT].pcp_remark;
@@ -317,11 +325,11 @@ module kf_egr_read
     if (act_valid_r) begin
       o_rd_req.cell_id  = new_cell ? link_next_r : act_cell_r;
       o_rd_req.word     = act_word_r[WORD_IDX_W-1:0];
-      o_rd_req.lossless = act_lossless_r;
+      o_rd_req.lossless = act_urgent_r;
     end else begin
       o_rd_req.cell_id  = head_take ? i_head_cell : pend_cell_r;
       o_rd_req.word     = '0;
-      o_rd_req.lossless = head_take ? i_head_lossless : pend_lossless_r;
+      o_rd_req.lossless = head_take ? head_urgent : pend_urgent_r;
     end
     o_rd_valid  = act_rd_valid || early_valid;
     rd_fire     = o_rd_valid && i_rd_ready;
@@ -341,7 +349,7 @@ module kf_egr_read
     act_cell_idx_nxt  = act_cell_idx_r;
     act_word_nxt      = act_word_r;
     act_last_word_nxt = act_last_word_r;
-    act_lossless_nxt  = act_lossless_r;
+    act_urgent_nxt    = act_urgent_r;
     link_state_nxt    = link_state_r;
     link_next_nxt     = link_next_r;
 
@@ -352,7 +360,7 @@ module kf_egr_read
       act_cell_idx_nxt  = '0;
       act_word_nxt      = frame_words_t'((early_state_r == EARLY_DONE) || early_fire);
       act_last_word_nxt = frame_words - 1'b1;
-      act_lossless_nxt  = pend_lossless_r;
+      act_urgent_nxt    = pend_urgent_r;
       link_state_nxt    = (frame_words > frame_words_t'(WORDS_PER_CELL)) ? LINK_REQ : LINK_IDLE;
     end
 
@@ -453,7 +461,7 @@ module kf_egr_read
       pend_state_r      <= PEND_IDLE;
       pend_cell_r       <= '0;
       pend_flush_r      <= 1'b0;
-      pend_lossless_r   <= 1'b0;
+      pend_urgent_r     <= 1'b0;
       early_state_r     <= EARLY_NONE;
       pend_cfg_r        <= '0;
       pend_meta_r       <= '0;
@@ -466,7 +474,7 @@ module kf_egr_read
       act_cell_idx_r    <= '0;
       act_word_r        <= '0;
       act_last_word_r   <= '0;
-      act_lossless_r    <= 1'b0;
+      act_urgent_r      <= 1'b0;
       link_state_r      <= LINK_IDLE;
       link_next_r       <= '0;
       last_pending_r    <= '0;
@@ -478,7 +486,7 @@ module kf_egr_read
       pend_state_r      <= pend_state_nxt;
       pend_cell_r       <= pend_cell_nxt;
       pend_flush_r      <= pend_flush_nxt;
-      pend_lossless_r   <= pend_lossless_nxt;
+      pend_urgent_r     <= pend_urgent_nxt;
       early_state_r     <= early_state_nxt;
       pend_cfg_r        <= pend_cfg_nxt;
       pend_meta_r       <= pend_meta_nxt;
@@ -491,7 +499,7 @@ module kf_egr_read
       act_cell_idx_r    <= act_cell_idx_nxt;
       act_word_r        <= act_word_nxt;
       act_last_word_r   <= act_last_word_nxt;
-      act_lossless_r    <= act_lossless_nxt;
+      act_urgent_r      <= act_urgent_nxt;
       link_state_r      <= link_state_nxt;
       link_next_r       <= link_next_nxt;
       last_pending_r    <= last_pending_nxt;
@@ -506,10 +514,10 @@ module kf_egr_read
   assign o_ready = ready_r;
   assign o_meta_rd_valid = (pend_state_r == PEND_META_REQ) || head_take;
   assign o_meta_rd_cell = head_take ? i_head_cell : pend_cell_r;
-  assign o_meta_rd_lossless = head_take ? i_head_lossless : pend_lossless_r;
+  assign o_meta_rd_lossless = head_take ? head_urgent : pend_urgent_r;
   assign o_link_rd_valid = (link_state_r == LINK_REQ);
   assign o_link_rd_cell = act_cell_r;
-  assign o_link_rd_lossless = act_lossless_r;
+  assign o_link_rd_lossless = act_urgent_r;
   assign o_rel_valid = rel_valid_r;
   assign o_rel_cell = rel_cell_r;
   assign o_info_valid = info_valid_r;
