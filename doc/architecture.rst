@@ -80,11 +80,15 @@ Path of a frame
    is written with the destinations actually kept, the frame is appended to
    every kept queue in one cycle, its metadata is written, and its reference
    count is set to the number of destinations.
-6. The scheduler of each port picks a queue. The head cell comes back one cycle
-   later, the egress port reads the metadata, then streams the words, following
-   the link RAM at each cell boundary, and releases the frame after its last
-   word. The last release brings the count to zero and the free engine walks
-   the chain back onto the free lists.
+6. The scheduler of each port picks a queue once the frame in progress has at
+   most the pick window left for the MAC. The head cell comes back one cycle
+   later, and the egress port asks for the metadata and for the first word of
+   the head cell in that same cycle. It then streams the other words,
+   following the link RAM at each cell boundary, and releases the frame after
+   its last word. Only a lossless frame taken by an idle port marks its reads
+   lossless, because a busy port cannot start a frame before the one in
+   progress ends. The last release brings the count to zero and the free
+   engine walks the chain back onto the free lists.
 
 Admission timing
 ----------------

@@ -525,8 +525,11 @@ Latency
 -------
 
 A lossless frame leaves an idle egress port within 40 cycles of its last byte
-in. On a busy port it waits behind at most one maximum-size frame. Best-effort
-frames have no latency bound.
+in. A port is idle when every frame it has taken has passed to the MAC. On a
+busy port the frame waits for the end of the frame in progress and for at most
+one more frame, which the port took in the last 16 bytes of the frame in
+progress, before the lossless frame became eligible (see Queues and
+scheduling). Best-effort frames have no latency bound.
 
 The bound includes the cycles that the frame's word writes and its metadata,
 link and word reads spend in the request flops of the buffer manager, which
