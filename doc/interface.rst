@@ -386,14 +386,14 @@ frame that has started always finishes.
 
 A port takes its next frame from its queues only near the end of the frame it
 is sending. It can take a frame in cycle t only when the frames it has taken
-before have at most 16 bytes left to pass to the MAC, counted after the
+before have at most 8 bytes left to pass to the MAC, counted after the
 transfers of cycle t - 1 and earlier. The bytes are those of the edited frame
 as it leaves, and a beat has passed when ``tvalid`` and ``tready`` are both
-high. Every frame is longer than 16 bytes, so a port holds at most one frame
+high. Every frame is longer than 8 bytes, so a port holds at most one frame
 that has not started. For example, a 100-byte frame leaves in 25 beats. If the
-MAC takes its 21st beat in cycle t, 16 bytes are left, and the port can take
+MAC takes its 23rd beat in cycle t, 8 bytes are left, and the port can take
 the next frame from cycle t + 1 on. When a pause rises, the frames still sent
-are the frame on the wire and at most one frame taken in its last 16 bytes. A
+are the frame on the wire and at most one frame taken in its last 8 bytes. A
 lossless queue that is eligible in the cycle of a take is served before any
 best-effort queue, whatever was eligible earlier.
 
@@ -413,7 +413,7 @@ When the egress port can take another frame:
 A disabled egress port (``TX_EN`` clear, sampled when a frame is taken) still
 takes frames from its queues in this order and releases them without sending
 them, counting each in ``TX_FLUSH``. This is how software flushes a port whose
-link is down. Its takes do not wait for the 16-byte window, so it flushes its
+link is down. Its takes do not wait for the 8-byte window, so it flushes its
 queues while a frame taken before ``TX_EN`` was cleared is still leaving.
 
 Egress editing
@@ -527,7 +527,7 @@ Latency
 A lossless frame leaves an idle egress port within 40 cycles of its last byte
 in. A port is idle when every frame it has taken has passed to the MAC. On a
 busy port the frame waits for the end of the frame in progress and for at most
-one more frame, which the port took in the last 16 bytes of the frame in
+one more frame, which the port took in the last 8 bytes of the frame in
 progress, before the lossless frame became eligible (see Queues and
 scheduling). Best-effort frames have no latency bound.
 

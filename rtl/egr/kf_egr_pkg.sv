@@ -20,8 +20,10 @@ package kf_egr_pkg;
   typedef logic [FRAME_WORDS_W-1:0] frame_words_t;
 
   // A port takes its next frame once the frames it has taken have at most
-  // this many edited bytes left to hand to the MAC
-  localparam int PICK_WINDOW_BYTES = 16;
+  // this many edited bytes left to hand to the MAC. The window has to cover
+  // the reads of the next frame when all ports pick in the same cycle, or
+  // the ports fall behind 1 Gb/s.
+  localparam int PICK_WINDOW_BYTES = 8;
   localparam int SEND_BYTES_W = LEN_W + 1;
 
   // Port settings taken with each frame from the queue
