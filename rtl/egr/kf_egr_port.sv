@@ -2,6 +2,8 @@
 // editor rewrites its tags on the 32-bit stream and the output stage drives
 // the MAC. A frame's edit plan is computed once when its word reads start and
 // waits in a small FIFO beside the word FIFO until the editor reaches it.
+// The port asks for its next frame only when the frames it has taken have at
+// most PICK_WINDOW_BYTES left for the MAC, so a late lossless frame still wins.
 // The size parameter shadows the package default so reduced builds can set it
 /* verilator lint_off VARHIDDEN */
 module kf_egr_port
@@ -15,10 +17,11 @@ module kf_egr_port
     input logic i_rst_n,
     input cfg_t i_cfg,
 
-    // Next frame from the queue manager
+    // Next frame from the queue manager, with the class's lossless flag
     output logic  o_ready,
     input  logic  i_head_valid,
     input  cell_t i_head_cell,
+    input  logic  i_head_lossless,
 
     // Metadata read
     output logic  o_meta_rd_valid,
@@ -100,46 +103,59 @@ module kf_egr_port
   logic                         sent_valid;
   len_t                         sent_len;
 
-  assign {o_meta_rd_lossless, o_link_rd_lossless} = 2'b00;
+  logic      [SEND_BYTES_W-1:0] send_bytes_r;
+  logic      [SEND_BYTES_W-1:0] send_bytes_nxt;
+  logic      [SEND_BYTES_W-1:0] send_bytes_left;
+  logic      [SEND_BYTES_W-1:0] beat_bytes;
+  logic                         beat_taken;
+  logic                         window_open;
+  logic                         early_word;
+  logic                         port_idle;
 
   // Reader
   kf_egr_read #(
       .PORT           (PORT),
       .WORD_FIFO_DEPTH(WORD_FIFO_DEPTH)
   ) u_read (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_cfg          (i_cfg),
-      .o_ready        (o_ready),
-      .i_head_valid   (i_head_valid),
-      .i_head_cell    (i_head_cell),
-      .o_meta_rd_valid(o_meta_rd_valid),
-      .i_meta_rd_ready(i_meta_rd_ready),
-      .o_meta_rd_cell (o_meta_rd_cell),
-      .i_meta_rd_rsp  (i_meta_rd_rsp),
-      .i_meta_rd_data (i_meta_rd_data),
-      .o_link_rd_valid(o_link_rd_valid),
-      .i_link_rd_ready(i_link_rd_ready),
-      .o_link_rd_cell (o_link_rd_cell),
-      .i_link_rd_rsp  (i_link_rd_rsp),
-      .i_link_rd_data (i_link_rd_data),
-      .o_rd_valid     (o_rd_valid),
-      .i_rd_ready     (i_rd_ready),
-      .o_rd_req       (o_rd_req),
-      .i_rd_rsp       (i_rd_rsp),
-      .i_word_count   (word_count),
-      .o_rel_valid    (o_rel_valid),
-      .i_rel_ready    (i_rel_ready),
-      .o_rel_cell     (o_rel_cell),
-      .o_info_valid   (o_info_valid),
-      .o_info         (o_info),
-      .o_frame_valid  (frame_valid),
-      .i_frame_ready  (frame_ready),
-      .o_frame_meta   (frame_meta),
-      .o_frame_cfg    (frame_cfg),
-      .o_flush_valid  (flush_valid),
-      .i_flush_ready  (flush_ready),
-      .o_flush_len    (flush_len)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (i_cfg),
+      .i_window_open     (window_open),
+      .o_ready           (o_ready),
+      .i_head_valid      (i_head_valid),
+      .i_head_cell       (i_head_cell),
+      .i_head_lossless   (i_head_lossless),
+      .i_port_idle       (port_idle),
+      .o_meta_rd_valid   (o_meta_rd_valid),
+      .i_meta_rd_ready   (i_meta_rd_ready),
+      .o_meta_rd_cell    (o_meta_rd_cell),
+      .o_meta_rd_lossless(o_meta_rd_lossless),
+      .i_meta_rd_rsp     (i_meta_rd_rsp),
+      .i_meta_rd_data    (i_meta_rd_data),
+      .o_link_rd_valid   (o_link_rd_valid),
+      .i_link_rd_ready   (i_link_rd_ready),
+      .o_link_rd_cell    (o_link_rd_cell),
+      .o_link_rd_lossless(o_link_rd_lossless),
+      .i_link_rd_rsp     (i_link_rd_rsp),
+      .i_link_rd_data    (i_link_rd_data),
+      .o_rd_valid        (o_rd_valid),
+      .i_rd_ready        (i_rd_ready),
+      .o_rd_req          (o_rd_req),
+      .i_rd_rsp          (i_rd_rsp),
+      .i_word_count      (word_count),
+      .o_rel_valid       (o_rel_valid),
+      .i_rel_ready       (i_rel_ready),
+      .o_rel_cell        (o_rel_cell),
+      .o_info_valid      (o_info_valid),
+      .o_info            (o_info),
+      .o_frame_valid     (frame_valid),
+      .i_frame_ready     (frame_ready),
+      .o_frame_meta      (frame_meta),
+      .o_frame_cfg       (frame_cfg),
+      .o_flush_valid     (flush_valid),
+      .i_flush_ready     (flush_ready),
+      .o_flush_len       (flush_len),
+      .o_early_word      (early_word)
   );
 
   // Frame plans
@@ -216,6 +232,27 @@ module kf_egr_port
       .o_sent_len  (sent_len)
   );
 
+  // Bytes left for the MAC
+  // A plan adds its whole edited length when it is pushed, and every beat
+  // the MAC takes removes its bytes. The window is judged without the plan
+  // pushed in the same cycle, which is never shorter than a minimum frame.
+  always_comb begin
+    beat_taken = o_tvalid && i_tready && !o_tuser;
+    beat_bytes = SEND_BYTES_W'($countones(o_tkeep));
+    send_bytes_left = send_bytes_r - (beat_taken ? beat_bytes : '0);
+    send_bytes_nxt = send_bytes_left + (frame_valid ? SEND_BYTES_W'(frame_plan.len_out) : '0);
+    window_open = !frame_valid && (send_bytes_left <= SEND_BYTES_W'(PICK_WINDOW_BYTES));
+    port_idle = send_bytes_r == '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      send_bytes_r <= '0;
+    end else begin
+      send_bytes_r <= send_bytes_nxt;
+    end
+  end
+
   // Statistics events. A flush waits one cycle when it meets a sent frame,
   // because both share the length field.
   assign flush_ready      = !sent_valid;
@@ -228,8 +265,23 @@ module kf_egr_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_rsp |-> (!word_full || word_pop));
   a_plan_fifo_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_valid |-> !plan_full);
+  a_send_bytes_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_taken |-> (send_bytes_r >= beat_bytes));
+  a_send_bytes_planned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (send_bytes_r == '0) |-> (plan_empty && !(o_tvalid && !o_tuser)));
+  a_window_below_min_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    window_open |-> (plan_count <= PLAN_COUNT_W'(1)));
+  // A word without a plan can only be word 0 of the pending frame, read
+  // ahead of its metadata
   a_words_for_plans :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !word_empty |-> !plan_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !word_empty |-> (!plan_empty || ((word_count == WORD_COUNT_W'(1)) && early_word)));
+  a_reads_for_plans :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    plan_empty |-> ((int'(word_count) + int'(u_read.tag_count)) <= int'(early_word)));
 
   // The edit adds at most a tag and an HSR tag or a trailer and pads to 60
   a_plan_len :

@@ -106,6 +106,7 @@ module kf_tm_top
   cell_t       [NUM_PORTS-1:0]                  deq_cell;
   logic        [NUM_PORTS-1:0][NUM_CLASSES-1:0] nonempty;
   logic        [NUM_PORTS-1:0]                  egr_ready;
+  logic        [NUM_PORTS-1:0]                  pick_lossless;
   logic        [NUM_PORTS-1:0]                  meta_rd_valid;
   logic        [NUM_PORTS-1:0]                  meta_rd_ready;
   cell_t       [NUM_PORTS-1:0]                  meta_rd_cell;
@@ -417,6 +418,7 @@ module kf_tm_top
       .i_egr_ready  (egr_ready[p]),
       .o_deq_valid  (deq_valid[p]),
       .o_deq_class  (deq_class[p]),
+      .o_pick_lossless(pick_lossless[p]),
       .i_info_valid (info_valid[p]),
       .i_info       (info[p])
     );
@@ -431,6 +433,7 @@ module kf_tm_top
       .o_ready        (egr_ready[p]),
       .i_head_valid   (deq_rsp_valid[p]),
       .i_head_cell    (deq_cell[p]),
+      .i_head_lossless(pick_lossless[p]),
       .o_meta_rd_valid(meta_rd_valid[p]),
       .i_meta_rd_ready(meta_rd_ready[p]),
       .o_meta_rd_cell (meta_rd_cell[p]),
