@@ -234,8 +234,8 @@ module kf_egr_port
 
   // Bytes left for the MAC
   // A plan adds its whole edited length when it is pushed, and every beat
-  // the MAC takes removes its bytes. The window is judged without the plan
-  // pushed in the same cycle, which is never shorter than a minimum frame.
+  // the MAC takes removes its bytes. A plan pushed in the same cycle keeps
+  // the window shut, since every frame is longer than the window.
   always_comb begin
     beat_taken = o_tvalid && i_tready && !o_tuser;
     beat_bytes = SEND_BYTES_W'($countones(o_tkeep));
