@@ -411,3 +411,70 @@ write per cycle. Ten ports of 64-byte frames bring 0.19 descriptors per cycle
 into a pipeline that takes one per cycle. The interlinks need at most 3
 million lookups a second and own-frame posts 1.5 million more, against 40
 million table operations a second.
+
+Lossless latency budget
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A lossless frame must leave an idle port within 40 cycles of its last byte
+in. The table gives the stages of that path with the latency each has alone,
+from the timing tables above and the egress path, and what contention adds in
+the two cases we design for. The plan's worst case is one redundant lossless
+frame from an interlink, multicast to nine idle ports, whose last beat meets a
+best-effort frame end on every other port. The collision is ten 65-byte
+lossless frames ending in one cycle, one of them for idle port 1, while eight
+busy ports take their next best-effort frames
+(``test_idle_port_pick_collision``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Alone
+     - Added, plan's worst case
+     - Added, collision
+   * - Last beat through the beat register and packer to the last word's
+       write request
+     - 2
+     - 0
+     - 0
+   * - Write request flop, pick and ready (lossless first, two write lanes)
+     - 2
+     - up to 1 (one best-effort read per bank)
+     - up to 10 (twenty final words over two lanes, about 1.5 a cycle)
+   * - Written, finish offered and taken into the take register (lossless
+       first)
+     - 2
+     - 0
+     - up to 9 (ten lossless descriptors, one a cycle, overlapping the
+       writes above)
+   * - Fixed pipe: lookup, admission, commit, enqueue
+     - ``DDT_LKP_LAT`` + 2 = 7
+     - up to 3 for a table slot
+     - 0
+   * - Queue not empty to the pick, and the head cell back
+     - 2
+     - 0
+     - 0
+   * - Metadata and word 0 raised with the head, request flops to ready
+       (lossless oldest first)
+     - 2
+     - 0 (one read serves the nine ports)
+     - up to 1 (busy ports read best effort)
+   * - Word read, ready to data through the output flop
+     - 3
+     - 0
+     - 0
+   * - Word FIFO, editor, output register to ``tvalid``
+     - 2
+     - 0
+     - 0
+
+Alone the path takes 22 cycles. The write spread and the descriptor queue of
+the collision overlap, because each descriptor waits only for its own last
+word, so the two rows together add at most about twelve cycles to the frame
+taken last. Measured with ``make test``, the path takes 23 to 27 cycles to an
+idle port (``test_idle_port_latency``), 24 in the plan's worst case
+(``test_worst_case_latency``) and 28 to 35 in the collision. The per-stage
+split under contention was taken from a probe of the buffer manager and was
+not measured again on the final RTL, so the rows of added cycles are bounds
+we derived, not figures.

@@ -255,3 +255,96 @@ known issues say.
      - The plan now gives 0.20 cells a cycle (129-byte frames) against one
        cell every three cycles for chains.
      - ``test_targets.py::test_line_rate_sweep``
+
+Lossless latency in every case
+------------------------------
+
+The pick window at egress, the early first-word read, two write lanes with
+lossless reads oldest first, the aligned pause request, the take-register
+overwrite in the frame pipeline, the held ingress configuration and the
+registered APB inputs changed the plan's arbitration and cycle timing. A
+reviewer who had no part in them read the requirements, the microarchitecture
+note, the specification and the README (no RTL), worked the collision case,
+the busy-port case, the pick window meeting a pause, a port disable and a
+reset, and recomputed the budget. The findings and what was done with them
+follow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Ten 65-byte lossless frames end in one cycle and the one for idle
+       port 1 is served last by every round robin. With one write a cycle
+       and round-robin table reads it leaves 45 to 52 cycles after its last
+       byte. If all ten first cells sit in one bank, the write wait is about
+       ten cycles longer than with an even split.
+     - high
+     - Two write lanes, one per bank. Lossless reads oldest first in the
+       word, metadata and link arbiters, and word 0 read with the
+       metadata. The even split is measured. The one-bank variant is not
+       tested and is in the known issues.
+     - ``test_targets.py::test_idle_port_pick_collision``
+   * - The documents gave no stage-by-stage budget, so the 40-cycle bound
+       could not be recomputed.
+     - medium
+     - Budget table in the microarchitecture note, section Lossless
+       latency budget.
+     - ``test_worst_case_latency``, ``test_idle_port_pick_collision``
+   * - On a busy port the bound depends on the time from a take to the
+       first beat and on the part of the idle latency before the take.
+     - medium
+     - None needed beyond the measured figures. The window is 8 bytes,
+       and the busy case leaves 1,022 to 1,026 cycles against 1,038.
+     - ``test_targets.py::test_busy_port_pick_ahead``,
+       ``test_pick.py::test_lossless_behind_one_frame``
+   * - At full AXI rate nine idle ports reading nine lossless maximum-size
+       frames need more than one word read a cycle. Best-effort reads then
+       wait, and a busy port's ``tvalid`` can fall inside a frame.
+     - medium
+     - Not fixed. At 1 Gb/s the nine ports need 0.44 words a cycle. Listed
+       in the known issues.
+     - none
+   * - Line rate with an 8-byte window when ten ports take in one cycle.
+     - medium
+     - None needed. The window was sized by a ten-port line-rate check at
+       every size, where 6 bytes fell behind and 7 and 8 held.
+     - ``test_targets.py::test_line_rate_sweep``
+   * - With a small ``QUANTUM`` (64 bytes is legal) and 1,518-byte frames,
+       the round robin needs many turns after the window opens, one a cycle,
+       and a port fed at line rate falls behind.
+     - medium
+     - Not fixed. Listed in the known issues.
+     - none
+   * - A port flushes a frame with ``TX_EN`` clear and is enabled again.
+       Read literally, the window never opens again.
+     - medium
+     - The specification states that a flushed frame counts as passed.
+     - ``test_pick.py::test_disable_meets_pick``
+   * - A pause rises after an idle port took a frame and before its first
+       beat. The specification did not say whether it is sent.
+     - low
+     - The specification states that every frame taken before the rise is
+       sent.
+     - ``test_pick.py::test_pause_meets_pick`` (pause before the take only)
+   * - The bound on best-effort reads put off by writes was stated per bank
+       and read as both banks.
+     - low
+     - Not changed. ``tb_buf`` measures it per bank.
+     - ``tb_buf`` (``read_put_off``)
+   * - ``RED_CTRL.MODE`` is registered at the frame pipeline's entry, and a
+       mode write meeting a frame between its parse and the pipeline has no
+       stated outcome.
+     - low
+     - Not fixed. Listed in the known issues.
+     - none
+   * - The README and the specification disagreed in places, and the
+       response delay counts our frame in progress as 1,538 byte times where
+       preamble and gap make it 1,558.
+     - low
+     - README corrected. The response delay figure is listed in the known
+       issues. With it, ``HEAD_PAIR`` 68 still covers the window.
+     - none

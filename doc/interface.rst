@@ -401,7 +401,9 @@ high. Every frame is longer than 8 bytes, so a port holds at most one frame
 that has not started. For example, a 100-byte frame leaves in 25 beats. If the
 MAC takes its 23rd beat in cycle t, 8 bytes are left, and the port can take
 the next frame from cycle t + 1 on. When a pause rises, the frames still sent
-are the frame on the wire and at most one frame taken in its last 8 bytes. A
+are the frame on the wire and at most one frame taken in its last 8 bytes,
+or on an idle port the frame it took before the rise. Every frame taken
+before the rise is sent. A
 lossless queue that is eligible in the cycle of a take is served before any
 best-effort queue, whatever was eligible earlier.
 

@@ -32,8 +32,9 @@ duplicate discard table handles HSR and PRP.
   start bit and an error bit on ingress and an abort bit on egress.
 - Parser for 802.1Q, HSR tag and PRP trailer, programmable GOOSE, SV and PTP
   EtherTypes, trust and default priority per port, priority-to-class table.
-- 2,048 cells of 128 bytes in two single-port banks, one word write and one
-  word read per cycle, frames stored once for every destination.
+- 2,048 cells of 128 bytes in two single-port banks, a word read and a
+  word write or two word writes per cycle, lossless reads oldest first,
+  frames stored once for every destination.
 - Admission with guaranteed pools per class, a shared pool with dynamic
   per-queue thresholds and a headroom pool. PFC per (port, class) pair with
   XOFF and XON, a per-port class-to-priority map, interlinks that never pause.
@@ -41,7 +42,9 @@ duplicate discard table handles HSR and PRP.
   sets and a 32-entry stash, exactly one delivery for copies in the same or
   adjacent cycles, aging, own-frame removal, hold-off after reset.
 - Strict priority for lossless classes and deficit round robin with byte
-  quanta below them, pause per queue, flush of a disabled port.
+  quanta below them, pause per queue, flush of a disabled port. A port
+  takes its next frame only in the last 8 bytes of the frame it sends, so a
+  lossless frame waits behind at most one frame.
 - Egress editing: 802.1Q keep, tag, strip and PCP remark, HSR tag and PRP
   trailer insertion with the node sequence number, stripping toward the edge,
   padding.
