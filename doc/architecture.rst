@@ -295,12 +295,13 @@ the writes, the arbiter keeps at most one bank free for the next read:
 #. If a lossless read is left waiting after this cycle's pick, the bank of
    the oldest such read is kept. That read is then picked in the next cycle,
    because later requests are younger.
-#. Otherwise, a bank whose slot write holds best-effort reads back in this
-   cycle is kept, so reads and writes that want one bank take turns. When
-   this holds for both banks, the one kept is the bank other than that of
-   the read picked now (or last picked, when none is picked now). The bank
-   is not kept when a lossless write waits for it, unless the bank went to
-   lossless writes in this way in the cycle before.
+#. Otherwise, if best-effort reads are left waiting, one bank with waiting
+   best-effort reads is kept: the bank other than that of the read picked
+   now (or last picked, when none is picked now) when both banks have some.
+   The bank is not kept when the read picked now takes it, so reads and
+   writes that want one bank take turns. It is not kept either when a
+   lossless write waits for it, unless the bank went to lossless writes in
+   this way in the cycle before.
 
 Within each bank, writes are picked lossless first and round robin within
 each class. A lossless read therefore waits only for older lossless reads

@@ -5,9 +5,9 @@
 // one cycle in its lane's slot flops, because its data is taken from the port
 // in the cycle after the pick. The read therefore takes a bank without a slot
 // write, and before the writes are picked we keep one bank free for the next
-// read: that of the oldest lossless read left waiting, or else one bank where
-// the slot write holds best-effort reads back, so they take turns with the
-// writes of that bank. Read data leaves through a flop after the bank select.
+// read: that of the oldest lossless read left waiting, or else one bank with
+// best-effort reads waiting, in turns with the writes of that bank. Read data
+// leaves through a flop after the bank select.
 module kf_buf_arb
   import kf_tm_pkg::*;
 #(
@@ -78,7 +78,7 @@ module kf_buf_arb
   logic       [ NUM_PORTS-1:0]                 wait_lossless;
   logic       [ NUM_PORTS-1:0]                 next_lossless;
   logic                                        next_lossless_bank;
-  logic       [ NUM_BANKS-1:0]                 be_held;
+  logic       [ NUM_BANKS-1:0]                 be_wait;
   logic                                        recent_bank;
   logic                                        be_bank;
   logic                                        be_claim;
@@ -180,9 +180,8 @@ module kf_buf_arb
 
   // Bank kept for the next read. The oldest lossless read left waiting wins
   // the next pick, because every later request is younger, so we keep its
-  // bank. Best-effort reads held back by a slot write get the bank next, so
-  // they take turns with the writes of that bank, and they lose that turn to
-  // lossless writes at most once in a row.
+  // bank. Best-effort reads take turns with the writes of one bank, and lose
+  // a turn to lossless writes at most once in a row.
   always_comb begin
     rd_wait       = i_rd_valid & ~rd_served;
     wait_lossless = rd_wait & rd_lossless;
@@ -193,12 +192,12 @@ module kf_buf_arb
     next_lossless_bank = |(next_lossless & rd_in_bank[1]);
 
     for (int b = 0; b < NUM_BANKS; b++) begin
-      be_held[b]          = slot_valid_r[b] && |(rd_wait & ~rd_lossless & rd_in_bank[b]);
+      be_wait[b]          = |(rd_wait & ~rd_lossless & rd_in_bank[b]);
       wr_lossless_wait[b] = |(i_wr_valid & wr_lossless & wr_in_bank[b]);
     end
     recent_bank = rd_go ? rd_go_bank : last_rd_bank_r;
-    be_bank     = (be_held == '1) ? !recent_bank : be_held[1];
-    be_claim    = (wait_lossless == '0) && (be_held != '0);
+    be_bank     = (be_wait == '1) ? !recent_bank : be_wait[1];
+    be_claim    = (wait_lossless == '0) && (be_wait != '0) && !(rd_go && (rd_go_bank == be_bank));
 
     for (int b = 0; b < NUM_BANKS; b++) begin
       put_off_nxt[b] = be_claim && (be_bank == b[0]) && wr_lossless_wait[b] && !put_off_r[b];
