@@ -418,11 +418,14 @@ When the egress port can take another frame:
    the pointer moves on. This repeats until a frame is served or no
    best-effort class is eligible.
 
-A disabled egress port (``TX_EN`` clear, sampled when a frame is taken) still
-takes frames from its queues in this order and releases them without sending
-them, counting each in ``TX_FLUSH``. This is how software flushes a port whose
-link is down. Its takes do not wait for the 8-byte window, so it flushes its
-queues while a frame taken before ``TX_EN`` was cleared is still leaving.
+A disabled egress port (``TX_EN`` clear in the cycle before a frame is taken)
+still takes frames from its queues in this order and releases them without
+sending them, counting each in ``TX_FLUSH``. This is how software flushes a
+port whose link is down. Its takes do not wait for the 8-byte window, so it
+flushes its queues while a frame taken before ``TX_EN`` was cleared is still
+leaving. A flushed frame adds no bytes to the window and counts as passed once
+it is taken, so when ``TX_EN`` is set again the port picks as soon as the
+frames it has sent have at most 8 bytes left.
 
 Egress editing
 --------------

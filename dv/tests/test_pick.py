@@ -246,7 +246,7 @@ def test_pause_meets_pick(bench, pace):
 def test_disable_meets_pick(bench, pace):
     """PORT_CTRL of port 1 clears TX_EN while A is sent with B and GOOSE queued. A finishes,
     B and GOOSE are flushed and counted in TX_FLUSH, and the port sends again once TX_EN is
-    set."""
+    set. A GOOSE frame to the idle port after that must leave within 40 cycles."""
     setup(bench)
     rounds = []
     for number, share in enumerate((0.1, 0.5, 0.8)):
@@ -264,14 +264,25 @@ def test_disable_meets_pick(bench, pace):
         bench.tx(BULK, after, 1 << PORT)
         bench.sync()
         bench.drain(100)
-        rounds.append((share, first, after, write))
+        index = len(bench.stim.frames[LOSSLESS_SOURCE])
+        late = goose_like(64, LOSSLESS_SOURCE, 100 + number, 0xB43)
+        bench.tx(LOSSLESS_SOURCE, late, 1 << PORT)
+        bench.sync()
+        bench.drain(100)
+        rounds.append((share, first, after, write, index, late))
     bench.settle()
     bench.run()
 
     log = bench.log
     out = {rx.data: rx for rx in sent_frames(log, PORT)}
-    for share, first, after, write in rounds:
+    for share, first, after, write, index, late in rounds:
         landed = log.apb[write].cycle
+        arrival = log.completed(LOSSLESS_SOURCE, index)
+        if after not in out or late not in out or arrival is None:
+            bench.problems.append(f"share {share}: no frame sent after TX_EN was set again")
+        elif out[late].first - arrival.last > LATENCY_LIMIT:
+            bench.problems.append(f"share {share}: GOOSE to the idle port took "
+                                  f"{out[late].first - arrival.last} cycles")
         if first not in out or out[first].last <= landed:
             bench.problems.append(f"share {share}: A not being sent when TX_EN was cleared at "
                                   f"{landed}")

@@ -268,9 +268,12 @@ module kf_egr_port
   a_send_bytes_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     beat_taken |-> (send_bytes_r >= beat_bytes));
+  // The editor keeps a frame's plan while it drains the words past the body,
+  // which can outlast the last beat at the MAC
   a_send_bytes_planned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (send_bytes_r == '0) |-> (plan_empty && !(o_tvalid && !o_tuser)));
+    (send_bytes_r == '0) |-> (!(o_tvalid && !o_tuser) && (plan_empty
+      || ((plan_count == PLAN_COUNT_W'(1)) && (u_edit.state_r == u_edit.EDIT_DRAIN)))));
   a_window_below_min_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     window_open |-> (plan_count <= PLAN_COUNT_W'(1)));

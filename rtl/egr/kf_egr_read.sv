@@ -128,6 +128,7 @@ module kf_egr_read
   meta_t                           pend_meta_nxt;
   logic                            ready_r;
   logic                            ready_nxt;
+  logic                            tx_en_r;
   logic                            info_valid_r;
   logic                            info_valid_nxt;
   deq_info_t                       info_r;
@@ -215,7 +216,9 @@ module kf_egr_read
     // A busy port cannot start the frame before the one in progress ends, so
     // only an idle port's lossless frame reads ahead of the best-effort ones.
     head_urgent = i_head_lossless && i_port_idle;
-    head_flush = !i_cfg.port[PORT].tx_en;
+    // The take is flushed by the TX_EN that also set its ready. With the live
+    // bit, a port enabled again would send a frame taken outside the window.
+    head_flush = !tx_en_r;
 
     // The metadata response can start the active frame in its own cycle. Its
     // plan is then pushed one cycle later from the captured metadata, to keep
@@ -466,6 +469,7 @@ module kf_egr_read
       pend_cfg_r        <= '0;
       pend_meta_r       <= '0;
       ready_r           <= 1'b0;
+      tx_en_r           <= 1'b1;
       info_valid_r      <= 1'b0;
       info_r            <= '0;
       act_valid_r       <= 1'b0;
@@ -491,6 +495,7 @@ module kf_egr_read
       pend_cfg_r        <= pend_cfg_nxt;
       pend_meta_r       <= pend_meta_nxt;
       ready_r           <= ready_nxt;
+      tx_en_r           <= i_cfg.port[PORT].tx_en;
       info_valid_r      <= info_valid_nxt;
       info_r            <= info_nxt;
       act_valid_r       <= act_valid_nxt;
@@ -535,6 +540,10 @@ module kf_egr_read
   a_head_when_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 
     i_head_valid |-> (pend_state_r == PEND_IDLE));
+  a_take_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (head_take && !head_flush) |-> $past(
+      i_window_open
+  ));
   a_early_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (pend_state_r == PEND_IDLE) |-> (early_state_r == EARLY_NONE));
