@@ -107,3 +107,10 @@ def edit(data, info, *, mode, egress_edge, from_edge, vlan_mode, remark, prio, v
         lsdu = len(out) + RED_HEADER_BYTES - 14 - tag_bytes
         out = out + seq.to_bytes(2, "big") + (red_id << 12 | lsdu).to_bytes(2, "big") + PRP_SUFFIX.to_bytes(2, "big")
     return out
+
+
+def seq_offset(data, mode):
+    """Byte offset of the sequence number that egress inserted into a frame."""
+    if mode == MODE_PRP:
+        return len(data) - RED_HEADER_BYTES
+    return 12 + (VLAN_BYTES if word(data, 12) == ETYPE_VLAN else 0) + 4

@@ -5,10 +5,10 @@ from dataclasses import dataclass, field
 
 try:
     from . import kf_regmap as rm
-    from .kf_frame import edit, parse
+    from .kf_frame import edit, parse, seq_offset
 except ImportError:
     import kf_regmap as rm
-    from kf_frame import edit, parse
+    from kf_frame import edit, parse, seq_offset
 
 INTERLINKS = 0x300
 ALL_PORTS = (1 << rm.NUM_PORTS) - 1
@@ -37,6 +37,8 @@ class Sent:
     cls: int
     ident: int
     stored: bytes = b""
+    seq: int | None = None
+    seq_at: int | None = None
 
 
 @dataclass
@@ -523,7 +525,11 @@ class TmModel:
             ctrl = self.port_reg(port, rm.PORT_CTRL)
             if ctrl & rm.TX_EN:
                 data = self.edit(frame, port)
-                self.sent[port].append(Sent(data, frame.port, frame.cls, frame.ident, frame.data))
+                sent = Sent(data, frame.port, frame.cls, frame.ident, frame.data)
+                if frame.seq is not None and port >= rm.NUM_EDGE:
+                    sent.seq = frame.seq
+                    sent.seq_at = seq_offset(data, self.mode())
+                self.sent[port].append(sent)
                 self._count(port, "TX_FRAMES")
                 self._count(port, "TX_BYTES", len(data))
             else:

@@ -2,6 +2,7 @@
 
 import sys
 from collections import Counter, defaultdict
+from dataclasses import replace
 from pathlib import Path
 
 import pytest
@@ -206,7 +207,7 @@ class Bench:
         """Same frames per port; in order per (source, class), or fully in order on strict ports."""
         problems = list(kftm_sim.check_aborts(self.log))
         seen = self.egress()
-        expected = self.model.expected_records()
+        expected = self.renumber(seen, self.model.expected_records(), problems)
         for port in range(rm.NUM_PORTS):
             want = expected[port]
             got = seen.get(port, [])
@@ -234,6 +235,80 @@ class Bench:
                 if frames != streams_got[group]:
                     problems.append(f"port {port}: order of source {group[0]} class {group[1]} differs")
         self.problems.extend(problems)
+
+    def renumber(self, seen, expected, problems):
+        """Give the model's numbered frames the numbers seen on the interlinks.
+
+        The node numbers frames in the order of the frame pipeline, which for frames of
+        different ingress ports need not be the order of their last beats. We accept the
+        numbers seen when every numbered frame was seen, both copies agree, the numbers
+        are the model's own set, and they rise per ingress port and per interlink queue.
+        Otherwise the model's numbers stay and the usual compare reports the difference.
+        """
+        interlinks = range(rm.NUM_EDGE, rm.NUM_PORTS)
+        numbered = {port: [record for record in expected[port] if record.seq_at is not None] for port in interlinks}
+        model_seq = {}
+        for port in interlinks:
+            for record in numbered[port]:
+                if model_seq.setdefault(record.ident, (record.seq, record.src)) != (record.seq, record.src):
+                    return expected
+        if not model_seq:
+            return expected
+        numbers = sorted(seq for seq, _ in model_seq.values())
+        if len(set(numbers)) != len(numbers):
+            return expected
+
+        # numbers seen, matched on everything but the number
+        def masked(data, at):
+            return (at, data[:at] + data[at + 2 :])
+
+        seen_seq = {}
+        order = {}
+        for port in interlinks:
+            by_key = {masked(record.data, record.seq_at): record for record in numbered[port]}
+            offsets = {key[0] for key in by_key}
+            order[port] = []
+            for data in seen.get(port, []):
+                record = next((by_key[masked(data, at)] for at in offsets if masked(data, at) in by_key), None)
+                if record is None:
+                    continue
+                number = int.from_bytes(data[record.seq_at : record.seq_at + 2], "big")
+                if seen_seq.setdefault(record.ident, number) != number:
+                    problems.append(f"port {port}: frame {record.ident} numbered {number}, other copy {seen_seq[record.ident]}")
+                    return expected
+                order[port].append((record.cls, record.ident))
+        if set(seen_seq) != set(model_seq):
+            return expected
+        if sorted(seen_seq.values()) != numbers:
+            problems.append(f"numbers used {sorted(seen_seq.values())[:12]}, model {numbers[:12]}")
+            return expected
+
+        # model idents rise in the order numbers were taken
+        rank = {seq: ident for ident, (seq, _) in model_seq.items()}
+        for source in {src for _, src in model_seq.values()}:
+            idents = sorted(ident for ident, (_, src) in model_seq.items() if src == source)
+            ranks = [rank[seen_seq[ident]] for ident in idents]
+            if ranks != sorted(ranks):
+                problems.append(f"numbers of ingress port {source} out of order")
+                return expected
+        for port in interlinks:
+            for cls in range(rm.NUM_CLASSES):
+                ranks = [rank[seen_seq[ident]] for queue, ident in order[port] if queue == cls]
+                if ranks != sorted(ranks):
+                    problems.append(f"port {port}: numbers of class {cls} leave out of order")
+                    return expected
+
+        renumbered = dict(expected)
+        for port in interlinks:
+            records = []
+            for record in expected[port]:
+                if record.seq_at is not None:
+                    data = bytearray(record.data)
+                    data[record.seq_at : record.seq_at + 2] = seen_seq[record.ident].to_bytes(2, "big")
+                    record = replace(record, data=bytes(data), seq=seen_seq[record.ident])
+                records.append(record)
+            renumbered[port] = records
+        return renumbered
 
     def check_no_stall(self):
         """At 1 Gb/s pacing o_rx_tready never falls after init."""

@@ -303,7 +303,8 @@ def test_longest_frame_grows_by_ten(bench, tmp_path):
 
 def test_sequence_numbers_from_several_ports(bench, tmp_path):
     # Eight edge ports at line rate to both HSR interlinks: every frame takes one number,
-    # both copies carry it, and the numbers follow the order of the last beats.
+    # both copies carry it, and the numbers of each port follow the order of its last beats.
+    # Across ports the pipeline order is free, so numbers are not compared there.
     bench.cfg(rm.RED_CTRL, rm.MODE_HSR)
     bench.cfg(rm.HOLDOFF, 0)
     total = 0
@@ -318,7 +319,7 @@ def test_sequence_numbers_from_several_ports(bench, tmp_path):
 
     completed = {}
     for record in bench.log.txq:
-        completed[bench.stim.frame(record.port, record.index).data[6:12]] = record.last
+        completed[bench.stim.frame(record.port, record.index).data[6:12]] = (record.port, record.last)
     copies = {}
     for port in (8, 9):
         out = bench.egress()[port]
@@ -327,8 +328,10 @@ def test_sequence_numbers_from_several_ports(bench, tmp_path):
     assert copies[8] == copies[9]
     assert sorted(copies[8].values()) == list(range(total))
     by_number = sorted(copies[8].items(), key=lambda item: item[1])
-    ends = [completed[source] for source, _ in by_number]
-    assert all(earlier <= later for earlier, later in zip(ends, ends[1:])), "numbers out of arrival order"
+    for port in range(rm.NUM_EDGE):
+        ends = [completed[source][1] for source, _ in by_number if completed[source][0] == port]
+        assert len(ends) == 6
+        assert all(earlier < later for earlier, later in zip(ends, ends[1:])), f"numbers of port {port} out of arrival order"
 
 
 def test_padded_trailer_with_high_sequence(bench):
