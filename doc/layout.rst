@@ -225,7 +225,59 @@ step, before the reset has a buffer tree.
 Results
 -------
 
-Every unit was laid out again on the current RTL with ``syn/pnr.sh``,
+With the port clock, four units were taken through clock tree synthesis and
+``kf_ddt`` through a full run, each alone with four threads. The table gives
+the port clock latency that ``syn/repair.tcl`` set (the fast corner's mean
+insertion delay), the slow corner's mean beside it, and the worst setup slack
+of the flow's report after clock tree synthesis (``4_cts_final.rpt``, slow
+corner, placement parasitics). The RTL of ``kf_admit`` and ``kf_stats``
+changed after these runs, on their worst paths, and ``kf_sched`` changed with
+the pick window, so only ``kf_eof_pipe`` and ``kf_ddt`` were run on the final
+RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Register clock pins
+     - Port clock latency (ns)
+     - Slow corner mean (ns)
+     - Setup slack after clock tree synthesis, slow (ns)
+     - Worst path, and what changed since
+   * - ``kf_sched``
+     - 152
+     - 0.225
+     - 0.469
+     - +0.49
+     - between the pause state input and ``o_deq_class``. The round robin
+       now makes a whole turn a cycle, not laid out
+   * - ``kf_eof_pipe``
+     - 1,284
+     - 0.560
+     - 0.918
+     - +1.20
+     - ``i_desc_valid`` to ``o_lkp_sa``, final RTL
+   * - ``kf_admit``
+     - 3,537
+     - 0.693
+     - 1.126
+     - +0.05
+     - ``i_eod_desc`` into ``queue_used_r``, three hold delay cells on it.
+       The descriptor is now registered and forwarded, not laid out
+   * - ``kf_stats``
+     - 4,732
+     - 0.737
+     - 1.196
+     - +0.05
+     - ``i_addr`` through the counter read multiplexer into the read flop.
+       The read is now picked in two steps, not laid out
+
+The run of ``kf_ddt`` on the final RTL spent 28 minutes on pin access and
+then more than an hour in global route, in repeated congestion iterations,
+and had not finished when the session ended, so it gives no figure. The
+layout of every unit on the final RTL therefore remains to be done.
+
+Before this round, every unit was laid out again with ``syn/pnr.sh``,
 ``KF_UNITS`` set to groups of units, two to four side by side with one or
 two threads each, on a machine shared with simulation. Only the edge egress
 port (``kf_egr_port``) finished the flow, in 3.6 hours, and

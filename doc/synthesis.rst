@@ -175,6 +175,19 @@ were not synthesized again at full size:
   lookup request and descriptor ready
 * the ingress port registers its stream inputs and settings, and the queue
   counters decode the dequeue class once
+* the egress port takes its next frame in a pick window and reads word 0
+  with the metadata, and the scheduler's round robin makes a whole turn a
+  cycle
+* the buffer manager drives its read data from an output flop, has a write
+  lane per bank and picks lossless reads oldest first
+* admission aligns its pause request, registers and forwards the end
+  decision and the shared threshold, and chooses a pool per port
+* the frame pipeline lets lossless frames pass a waiting lookup, ``kf_regs``
+  registers the APB inputs in the setup phase, ``kf_stats`` reads in two
+  steps, and a held ingress beat keeps its configuration
+
+A full-size run on the final RTL was started and stopped before its report,
+so it gives no figure.
 
 .. list-table::
    :header-rows: 1

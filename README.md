@@ -101,62 +101,81 @@ column is the requirement.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Line rate, ten ports, every size 64 to 1,522 bytes with FCS, all ports started in one cycle | no loss | 29,180 frames, 0 lost, no ingress stall, 1.0000 Gb/s per port | `make test` (`test_line_rate_sweep`) |
+| Line rate, ten ports, every size 64 to 1,522 bytes with FCS, all ports started in one cycle | no loss | 29,180 frames, 0 lost, no ingress stall, 1.0000 Gb/s per port, with the 8-byte pick window | `make test` (`test_line_rate_sweep`) |
 | One egress oversubscribed 9-to-1 by best effort, lossless bursts up to the budget | no lossless drop | 0 of 76 lossless frames lost (66-cell bursts from three pausing edge ports against `HEAD_PAIR` 68, 30 cells from a ring port against its guaranteed pool of 32), with `SHARED_SIZE` at 704 and at 120, pause asserted and released | `make test` (`test_oversubscribed_lossless_bursts`) |
 | Target 2 with the pause loop closed: nine sources 9-to-1 onto one egress port at line rate, GOOSE and SV from four pausing edge ports, 32-cell bursts per class from the interlinks, PFC partners reacting after 2,736 cycles, an egress partner pausing priorities 0, 5 and 6 | no lossless drop | 21,892 frames, 0 of 6,592 lossless frames lost, pause asserted and released on all eight pairs (34 to 37 times per class 5 pair, 116 to 134 per class 6 pair), at most 49 cells per pair arriving in one pause episode against `HEAD_PAIR` 68. In 356 egress pause spans, 77 frames of a paused class started after the pause rose, each with at most 121 bytes of frames ahead of it, so all had been picked before the rise (FIFO 128 bytes) | `make test` (`test_sustained_oversubscription`) |
 | The same load with partners reacting after 8,208 cycles, three response delays | lossless drops, counted | 89 class 5 frames dropped, each counted in `DROP_CLASS` and `DROP_ADMIT` | `make test` (`test_late_partner_drops_lossless`) |
 | Lossless multicast to three ports under the same load, one destination paused for 60,000 cycles | no lossless drop | 774 copies, 0 lost, the 14 frames held for the paused port sent after the release, no copy started there that was not picked before the pause | `make test` (`test_multicast_one_partner_pauses`) |
 | Headroom per pair, sixteen pairs at once, with partners that stop 2,736 cycles after the request rises and send the densest pattern of the 4,338 byte times counted from the cell that enters XOFF (28 frames of 129 bytes, then a maximum-size frame) | no lossless drop at `HEAD_PAIR` 68 and `HEAD_SIZE` 1,088, request within 40 cycles of that cell | 68 cells per pair arrive after XOFF: no drop at 68 (1,088 cells held), 16 frames dropped at 67. Maximum-size frames only: 36 cells, no drop. The request rises 20 to 29 cycles after the first beat of the cell that enters XOFF | `make test` (`test_headroom_limit`) |
 | Duplicate discard with the table 75% occupied | no duplicate, no false discard | 3,072 live entries, 3,000 second copies: 0 duplicates, 0 false discards, 0 stash overflows | `make test` (`tb_ddt`, `test_occupancy`) |
-| Lossless frame to an idle port, last byte in to first byte out | 40 cycles | 29 to 33 cycles; 30 in the plan's worst case (redundant GOOSE to nine ports meeting nine best-effort frame ends) | `make test` (`test_idle_port_latency`, `test_worst_case_latency`) |
-| Lossless frame to a busy port | one maximum-size frame | 395 cycles, limit 426 | `make test` (`test_busy_port_latency`) |
-| Lossless frame to an idle port, ten 65-byte lossless frames ending in one cycle while eight busy ports pick their next frames together | 40 cycles | missed: 49 to 52 cycles over the nine sources (known issue) | `make test` (`test_idle_port_pick_collision`, expected failure) |
-| Lossless frame to a busy port that has just picked its next best-effort frame, line-rate MAC | one maximum-size frame (1,038 cycles) | missed: up to 1,088 cycles, behind two frames (known issue) | `make test` (`test_busy_port_pick_ahead`, expected failure) |
+| Lossless frame to an idle port, last byte in to first byte out | 40 cycles | 23 to 27 cycles; 24 in the plan's worst case (redundant GOOSE to nine ports meeting nine best-effort frame ends) | `make test` (`test_idle_port_latency`, `test_worst_case_latency`) |
+| Lossless frame to a busy port | one maximum-size frame | 377 cycles, limit 426 | `make test` (`test_busy_port_latency`) |
+| Lossless frame to an idle port, ten 65-byte lossless frames ending in one cycle while eight busy ports pick their next frames together | 40 cycles | 28 to 35 cycles to idle port 1 over the nine sources, 35 to port 0 | `make test` (`test_idle_port_pick_collision`) |
+| Lossless frame to a busy port that becomes eligible around the port's next pick, swept over the end of the frame in progress | one maximum-size frame: 1,038 cycles at 1 Gb/s, 424 at full AXI rate | 1,022 to 1,026 cycles at 1 Gb/s, 408 to 409 at full AXI rate | `make test` (`test_busy_port_pick_ahead`, `test_pick.py`) |
 | RTL line and branch coverage, top-level tests | 90% | 98.6% of lines, 98.8% of branches, 34 of 34 cover points of the test plan reached | `make coverage` |
 | Proofs at reduced sizes | pass | 12 of 12 tasks: scheduler wait bound and free list unbounded, buffer cells and counts bounded at depth 13 to 19, duplicate discard exactly-once bounded at depth 20 | `make formal` |
 | Murphi models of the duplicate discard | no error | 642,072 and 10,541,431 states, no error | `make model` |
-| Layout of every unit at full size on IHP SG13G2, routed, both corners | every net routed, no router DRC violation, no negative setup or hold slack | not met: only the edge egress port finished (`kf_egr_port`: routed, 0 DRC violations, setup +2.859 ns slow and +3.996 ns fast, hold +0.708 and +0.052 ns). The scheduler routed with 0 DRC violations and positive slack at both corners, but its run was stopped in the final report step and that step was run again by hand. On the current RTL, after clock tree synthesis (flow report, slow corner): the buffer manager -0.97 ns (`u_arb.cap_r` to `o_rd_data`), every other unit +0.01 to +2.97 ns; after global route, where reached, `kf_regs` -0.13 ns and `kf_eof_pipe` -0.02 ns, the others +0.15 to +2.82 ns, hold met in all (`doc/layout.rst`) | `make pnr` |
-| All 30 mutants | killed, or proved equivalent, at most two waived | 28 killed, 1 proved equivalent with eqy (m03, proof repeated on the current parser), 1 waived (m25). m04 left the table when its line was rewritten, and m33 was drawn in its place | `make mutants` |
-| Synthesized netlist from X in Icarus, idle inputs | every control output known after reset | known from the first cycle after reset through the table clear and 500 cycles past it | `make gate` |
-| Top-level tests on the synthesized netlist | one test passes | 3 of 3 passed (`test_unicast_full_rate`, `test_forward_mask`, `test_copies_same_cycle[prp]`), also on the floorplan netlist | `make gate` |
-| Full-size synthesis on IHP SG13G2, timed after the floorplan step | 80 MHz | 511,252 instances (422,016 after synthesis, the rest tie cells), 70 SRAM macros, 23.60 mm² (macros 15.02 mm²); worst setup slack +2.204 ns slow, +5.868 ns fast; hold -0.993 ns at SRAM inputs before the clock tree; run before three small RTL changes listed in `doc/synthesis.rst` | `make synth` |
+| Layout of every unit at full size on IHP SG13G2, routed, both corners | every net routed, no router DRC violation, no negative setup or hold slack | not met: no unit finished layout on the final RTL. With the port clock constraints, after clock tree synthesis (flow report, slow corner, RTL before the last admission and statistics changes): `kf_admit` +0.05 ns, `kf_stats` +0.05 ns, `kf_eof_pipe` +1.20 ns, `kf_sched` +0.49 ns. The last finished unit layout is `kf_egr_port` on the earlier RTL (routed, 0 DRC violations, setup +2.859 ns slow and +3.996 ns fast, hold +0.708 and +0.052 ns) (`doc/layout.rst`) | `make pnr` |
+| All 30 mutants | killed, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent with eqy (m03), 2 waived (m25, m35). m06 and m14 left the table with their lines, and m34 and m35 were drawn in their place | `make mutants` |
+| Synthesized netlist from X in Icarus, idle inputs | every control output known after reset | known from the first cycle after reset through the table clear and 500 cycles past it, on the netlist of the earlier RTL | `make gate` |
+| Top-level tests on the synthesized netlist | one test passes | 3 of 3 passed (`test_unicast_full_rate`, `test_forward_mask`, `test_copies_same_cycle[prp]`) on the netlist of the earlier RTL | `make gate` |
+| Full-size synthesis on IHP SG13G2, timed after the floorplan step | 80 MHz | on the earlier RTL: 511,252 instances (422,016 after synthesis, the rest tie cells), 70 SRAM macros, 23.60 mm² (macros 15.02 mm²); worst setup slack +2.204 ns slow, +5.868 ns fast; hold -0.993 ns at SRAM inputs before the clock tree. Not run on the final RTL (`doc/synthesis.rst`) | `make synth` |
 
 ## Known issues
 
-- Target 4 is missed in two cases, and their tests fail as expected
-  failures listed in `dv/tests/known_failures.txt` (a pass fails the suite).
-  Ten 65-byte lossless frames ending in one cycle, one for an idle port, while
-  eight busy ports pick their next frames together, leave the idle port up to
-  52 cycles after their last byte in, against 40
-  (`test_idle_port_pick_collision`). A lossless frame for a busy port that
-  arrives just after the port has picked its next best-effort frame waits
-  behind two frames, up to 1,088 cycles against 1,038 at line rate
-  (`test_busy_port_pick_ahead`). The design review table gives the fixes,
-  which are not made.
-- `make pnr` has not passed, after three rounds of unit layouts. Only the
-  edge egress port has finished the flow (and passes), because a unit takes
-  hours here next to other work (3.6 hours for its 7,124 cells), so the
-  other units have no routed timing, DRC count or unrouted net count. The best figures are in `doc/layout.rst`. After clock
-  tree synthesis on the current RTL the buffer manager fails setup by
-  0.97 ns at the slow corner, from its read capture flops through the bank
-  select to `o_rd_data` across a 4.2 mm die, and every other unit meets
-  setup, five of them by only 0.01 to 0.07 ns (`kf_admit`, `kf_stats`,
-  `kf_regs`, `kf_eof_pipe`, `kf_queue_mgr`). After global route `kf_regs`
-  fails by 0.13 ns (APB address through the read multiplexer) and
-  `kf_eof_pipe` by 0.02 ns.
-- The unit inputs have a minimum input delay of 0.3 ns against an ideal
-  clock, while the unit's flops see 0.6 to 3.5 ns of clock tree delay, so
-  hold repair puts up to 3 ns of delay cells on paths from inputs, which
-  takes most of the setup margin of the five units above. Outputs driven
-  from flops pay the same clock tree delay against their 3.75 ns budget.
-  Paths between units are checked only as port budgets, and the interlink
-  ingress port and the top level are not laid out.
+- `make pnr` has not passed. The unit constraints now time the ports against
+  a port clock whose latency is the unit's own mean insertion delay at the
+  fast corner (`doc/layout.rst`). With them, clock tree synthesis left
+  `kf_admit` at +0.05 ns (`i_eod_desc` into the queue usage counters),
+  `kf_stats` at +0.05 ns (`i_addr` through the counter read multiplexer),
+  `kf_eof_pipe` at +1.20 ns and `kf_sched` at +0.49 ns. The admission and
+  statistics paths were then restructured (descriptor registered and
+  forwarded, counter read in two steps) and the buffer manager's `o_rd_data`
+  now comes from a flop, but none of these was laid out again, so the +0.3 ns
+  margin asked for before a long run is not shown for them. `kf_ddt` was laid
+  out again on the current RTL and was still in global route, in its
+  congestion iterations, when the session ended. No unit finished layout on
+  the final RTL, so there is no routed figure of the final design. The last
+  complete unit layout is `kf_egr_port` on the earlier RTL (`doc/layout.rst`).
+- The port clock takes the fast corner's mean insertion delay, so input setup
+  at the slow corner stays optimistic by the difference of the two means
+  (0.24 ns in `kf_sched`, 0.36 ns in `kf_eof_pipe`, 0.43 ns in `kf_admit`,
+  0.46 ns in `kf_stats`). Paths between units are checked only as port
+  budgets, and the interlink ingress port and the top level are not laid
+  out.
+- The full-size synthesis and the gate-level checks ran on the RTL before
+  this round of changes (`doc/synthesis.rst`, `doc/gate.rst`). A run on the
+  final RTL was started and stopped to free the machine.
 - Hold is negative (-0.993 ns at the slow corner) at the inputs of the SRAM
-  macros in the full-size synthesis, before there is a clock tree. `make
-  synth` reports it and leaves it to the layout flow's hold repair, which
-  `make pnr` judges unit by unit.
-- The waived mutant m25 is equivalent at the ports but not inside its
-  module.
+  macros in the last full-size synthesis, before there is a clock tree.
+  `make synth` reports it and leaves it to the layout flow's hold repair.
+- At full AXI rate, nine idle ports reading nine lossless maximum-size frames
+  need more than one word read a cycle, and their reads are lossless, so a
+  busy port's best-effort frame can get no words for hundreds of cycles and
+  its `tvalid` can fall inside the frame. At 1 Gb/s the same load needs 0.44
+  words a cycle. No test covers it.
+- With a small `QUANTUM` (64 bytes is legal) and long frames, the round robin
+  needs many turns, one a cycle, after the pick window opens, so a port fed
+  at line rate falls behind. No test covers it.
+- The collision case was measured with the ten frames' first cells split
+  over both banks. With all ten in one bank only one write lane serves them,
+  which the review puts at about ten cycles more. No test covers it.
+- A `RED_CTRL.MODE` write is registered at the frame pipeline's entry, and
+  its outcome for a frame between its parse and the pipeline is not stated.
+- The specification counts our frame in progress in the pause response delay
+  as 1,538 byte times, where preamble and gap make it 1,558. The review's
+  arithmetic shows `HEAD_PAIR` 68 still covers the window, but the tests
+  still use the 2,736-cycle partner delay.
+- With a MAC that takes a beat every cycle, the pick window leaves a gap of
+  about 5 to 7 cycles between frames. Line rate holds.
+- `test_pick.py` assumes a pick window of 16 bytes where the specification
+  gives 8, so its earliest-pick checks are looser than the rule. No test
+  sets `TX_EN` in the exact cycle of a take while another frame is leaving;
+  an assertion covers that race.
+- The waived mutants m25 and m35 add a loop pass past the end of a vector.
+  m25 is equivalent at the ports but not inside its module. m35 reads a bit
+  past the grant vector, which reads as zero in simulation and is undefined
+  in synthesis.
 - The coverage figure comes from the top-level tests only; the unit
   testbenches are not instrumented.
 - The Murphi pipeline model had to be cut to two sub-tables of one one-way
@@ -164,21 +183,20 @@ column is the requirement.
   minutes, so stash order rests on the unit testbench.
 - The duplicate discard proof is bounded at depth 20 and assumes the stash
   never overflows. The buffer manager proofs are bounded (depth 13 to 19 at
-  4 and 8 cells); unbounded attempts did not close in ten minutes.
+  4 and 8 cells); unbounded attempts did not close in ten minutes. Their
+  harness ties off word reads and writes, so the two write lanes and the
+  oldest-first order are checked only by assertions in simulation.
 - The word read arbiter cannot favour ports whose egress FIFO is empty, as
   the plan asked, because the buffer manager does not see the FIFOs. Reads
-  are lossless first, then round robin.
-- A redundant frame can wait up to 3 cycles for a table slot in the frame
-  pipeline's take register, which holds every later pick, and the plan's
-  28-cycle budget leaves this out.
+  are lossless first, oldest first among them, then round robin.
 - `test_reset_accounting` allows the drop count before reset to differ from
   the model by one frame per source port, because threshold decisions count
   the cells of frames still arriving on other ports, which the model cannot
   see. The fill after reset must match the fill after power-on exactly.
 - `test_headroom_limit[worst-67]` shows its drop only because the pause
   request rises at least about 6 cycles after the first beat of the cell that
-  enters XOFF (20 to 29 today). A design that met the 40-cycle bound with an
-  earlier rise would fail that case without breaking the specification.
+  enters XOFF. A design that met the 40-cycle bound with an earlier rise
+  would fail that case without breaking the specification.
 - The egress pause check of the pause-loop tests counts the bytes of frames
   sent after the rise, not the stored words of the frames picked before it,
   which is looser than the rule when frames are edited on the way out.
@@ -186,21 +204,13 @@ column is the requirement.
   `kf_ddt` and `kf_ddt_match`, because it depends on `NUM_PORTS`. Lint and an
   assertion catch a width mismatch, but not a change of field order in only
   one of them.
-- The full-size synthesis and the gate-level checks ran on the RTL before
-  the timing changes of the buffer manager, statistics, registers, admission,
-  frame pipeline, ingress port and queue counters (`doc/synthesis.rst`,
-  `doc/gate.rst`).
-- Some unit ports are still combinational from other unit inputs and are
-  checked only against their port budgets: `kf_regs` passes the APB address
-  to `kf_stats`, and `kf_eof_pipe` drives its lookup valid, end-of-frame
-  request and commit outputs from the table's ready and result and from the
+- `kf_eof_pipe` still drives its lookup valid from the table's ready, and
+  its end-of-frame request and commit outputs from the table's result and the
   admission answer of the same cycle, as the table and admission timing
-  require.
+  require. These paths are checked only against their port budgets.
 - With its beat register, the ingress port drops `o_tready` for two cycles
   when a beat meets a one-cycle parser stall. No beat is lost, and at line
-  rate `o_tready` stays high. A `PORT_CTRL` write that lands while a frame's
-  first beat waits in the hold register applies to that frame, which no
-  test checks.
+  rate `o_tready` stays high.
 - The macro mapping of the RAM wrappers is checked only by `make gate`, which
   runs three top-level tests on the synthesized netlist with the PDK's
   functional SRAM models. There is no unit test of the wrappers with macros.
