@@ -117,11 +117,27 @@ Test plan
      - ten seeds of 400 us with all ports at line rate: mixed sizes, classes,
        errors, multicast and PRP pairs from both interlinks, every frame and
        counter against the model, sequence numbers checked apart because the
-       pipeline may number close frames in another order
+       pipeline may number close frames in another order. The node sequence
+       numbers of frames from different ports are checked per ingress port and
+       per interlink queue, since the specification leaves their order free
+   * - ``test_pick.py``
+     - target 4 on a busy port at 1 Gb/s and at full AXI rate with the
+       arrival swept over the end of the frame in progress, two lossless
+       classes before the pick, the pick meeting a pause rise, a port
+       disable and a reset
+   * - ``test_pause_map.py``
+     - two lossless classes on one wire priority handing XOFF over, by a
+       headroom cell and by crossing ``XOFF``, at distances of -60 to +54
+       cycles, with the request checked never to fall while either pair is
+       in XOFF
+   * - ``test_ingress_hold.py``
+     - ``PORT_CTRL`` writes landing while a first beat waits in the ingress
+       hold register under write contention
    * - ``tb_buf``
      - allocation, chains, multicast release in adjacent cycles, free engine,
-       lossless reads first, one read for several ports, bank alternation,
-       reset in mid-traffic
+       lossless reads first and oldest first in every read arbiter, one read
+       for several ports, bank alternation, two write lanes and the bound on
+       best-effort reads put off by writes, reset in mid-traffic
    * - ``tb_ddt``
      - both copies in the same and adjacent cycles, skew up to the forget
        time, sequence wrap, sweep meeting a lookup, expiry at F ticks and
