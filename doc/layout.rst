@@ -273,8 +273,9 @@ RTL.
        The read is now picked in two steps, not laid out
 
 The run of ``kf_ddt`` on the final RTL spent 28 minutes on pin access and
-then more than an hour in global route, in repeated congestion iterations,
-and had not finished when the session ended, so it gives no figure. The
+then more than two hours in global route, in repeated congestion iterations,
+and was stopped there to free the machine for the final checks, so it gives
+no figure. The
 layout of every unit on the final RTL therefore remains to be done.
 
 Before this round, every unit was laid out again with ``syn/pnr.sh``,

@@ -133,8 +133,8 @@ column is the requirement.
   forwarded, counter read in two steps) and the buffer manager's `o_rd_data`
   now comes from a flop, but none of these was laid out again, so the +0.3 ns
   margin asked for before a long run is not shown for them. `kf_ddt` was laid
-  out again on the current RTL and was still in global route, in its
-  congestion iterations, when the session ended. No unit finished layout on
+  out again on the current RTL and was stopped after more than two hours in
+  global route, in its congestion iterations. No unit finished layout on
   the final RTL, so there is no routed figure of the final design. The last
   complete unit layout is `kf_egr_port` on the earlier RTL (`doc/layout.rst`).
 - The port clock takes the fast corner's mean insertion delay, so input setup
