@@ -74,8 +74,8 @@ or more each and can be left out with `make test PYTEST_ARGS='-m "not long"'`.
 The top-level tests run in parallel workers (pytest-xdist), half as many
 as `JOBS`, which defaults to the number of cores. CI runs `bash .ci/run`,
 which installs tshark, scapy, pytest and pytest-xdist and then runs
-`make lint elab test mutants formal coverage`, which took 41 minutes on
-eight cores that were also running layouts.
+`make lint elab test mutants formal coverage`, which took 40 minutes on
+eight cores with an empty HOME on a clean clone.
 
 | Target | What it runs |
 |---|---|
@@ -112,7 +112,7 @@ column is the requirement.
 | Lossless frame to a busy port | one maximum-size frame | 377 cycles, limit 426 | `make test` (`test_busy_port_latency`) |
 | Lossless frame to an idle port, ten 65-byte lossless frames ending in one cycle while eight busy ports pick their next frames together | 40 cycles | 28 to 35 cycles to idle port 1 over the nine sources, 35 to port 0 | `make test` (`test_idle_port_pick_collision`) |
 | Lossless frame to a busy port that becomes eligible around the port's next pick, swept over the end of the frame in progress | one maximum-size frame: 1,038 cycles at 1 Gb/s, 424 at full AXI rate | 1,022 to 1,026 cycles at 1 Gb/s, 408 to 409 at full AXI rate | `make test` (`test_busy_port_pick_ahead`, `test_pick.py`) |
-| RTL line and branch coverage, top-level tests | 90% | 98.6% of lines, 98.8% of branches, 34 of 34 cover points of the test plan reached | `make coverage` |
+| RTL line and branch coverage, top-level tests | 90% | 98.7% of lines, 98.7% of branches, 34 of 34 cover points of the test plan reached | `make coverage` |
 | Proofs at reduced sizes | pass | 12 of 12 tasks: scheduler wait bound and free list unbounded, buffer cells and counts bounded at depth 13 to 19, duplicate discard exactly-once bounded at depth 20 | `make formal` |
 | Murphi models of the duplicate discard | no error | 642,072 and 10,541,431 states, no error | `make model` |
 | Layout of every unit at full size on IHP SG13G2, routed, both corners | every net routed, no router DRC violation, no negative setup or hold slack | not met: no unit finished layout on the final RTL. With the port clock constraints, after clock tree synthesis (flow report, slow corner, RTL before the last admission and statistics changes): `kf_admit` +0.05 ns, `kf_stats` +0.05 ns, `kf_eof_pipe` +1.20 ns, `kf_sched` +0.49 ns. The last finished unit layout is `kf_egr_port` on the earlier RTL (routed, 0 DRC violations, setup +2.859 ns slow and +3.996 ns fast, hold +0.708 and +0.052 ns) (`doc/layout.rst`) | `make pnr` |
