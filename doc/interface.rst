@@ -321,8 +321,8 @@ paused and ``HEAD_PAIR`` per pair for pausing frames.
 Duplicate discard
 -----------------
 
-In PRP or HSR mode (``RED_CTRL.MODE``) every frame that arrives on an
-interlink carrying the redundancy header of that mode, with no error and
+Every frame handled in PRP or HSR mode (see Mode of a frame) that arrives
+on an interlink carrying the redundancy header of that mode, with no error and
 admitted at its start, is looked up in the duplicate discard table by its
 source MAC address and sequence number. Other frames do not touch the table.
 
@@ -360,6 +360,29 @@ leaves the other copy free to be delivered.
 The sequence number is a 16-bit value compared for equality, so 0xFFFF and 0
 are unrelated keys. The table layout, hashes and pipeline are described in the
 duplicate discard design note.
+
+Mode of a frame
+~~~~~~~~~~~~~~~
+
+Every frame is handled wholly in one redundancy mode, the value of
+``RED_CTRL.MODE`` in the cycle its first beat is accepted (``tvalid``,
+``tready`` and the start bit high). A write of ``RED_CTRL`` whose ``pready``
+is high in cycle w applies to every frame whose first beat is accepted in
+cycle w + 1 or later, and to none accepted in cycle w or earlier. The frame's
+mode decides all of the following, whatever the mode is later:
+
+* whether the parser recognizes an HSR tag (HSR mode) or a PRP trailer (PRP
+  mode), and so whether the frame carries a redundancy header;
+* whether it is looked up in the duplicate discard table, and whether its
+  entry is removed once both LANs have been seen (PRP mode);
+* whether an edge frame takes a sequence number, is held off after reset, and
+  posts an own entry (HSR mode);
+* the redundancy edit of every egress port that sends it (Egress editing),
+  even when the frame is taken from its queue after the mode has changed.
+
+For example, an untagged edge frame to interlink 8 whose first beat is
+accepted in PRP mode leaves with a PRP trailer and the sequence number it
+took, even when software sets HSR mode while it waits in the queue.
 
 Sequence numbers and hold-off
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -451,19 +474,19 @@ optional PRP trailer.
      - None
      - None
      - Applied
-   * - Interlink, PRP or HSR mode
+   * - Interlink, frame in PRP or HSR mode
      - HSR tag or PRP trailer
      - Frame passes unchanged
      - Not applied
-   * - Interlink, PRP or HSR mode
+   * - Interlink, frame in PRP or HSR mode
      - None, from an edge port
      - Inserted
      - Applied first
-   * - Interlink, PRP or HSR mode
+   * - Interlink, frame in PRP or HSR mode
      - None, from an interlink
      - None
      - Applied
-   * - Any port, mode off
+   * - Any port, frame in mode off
      - Any
      - None
      - Applied
@@ -943,8 +966,8 @@ Port p (0 to 9) has its registers at 0x400 + 0x40 * p.
      - Q0
      - 15:0
      - 1536
-     - Round-robin quantum of class 0 in bytes. A quantum of 0 in any field
-       of these registers is refused
+     - Round-robin quantum of class 0 in bytes. A write that leaves any field
+       of these registers below 256 (``QUANTUM_MIN``) is refused
    * - 0x14
      - QUANTUM01
      - RW

@@ -307,6 +307,7 @@ module kf_buf_arb
         .i_we   (bank_we_r[b]),
         .i_addr (bank_addr_r[b]),
         .i_wdata(wdata_r[b]),
+        .i_wmask('1),
         .o_rdata(bank_rdata[b])
     );
 

@@ -4,7 +4,8 @@
 // synthesis flow does that) every array over FLOP_MAX_BITS is built from IHP
 // SG13G2 single-port macros, tiled 64 bits wide and split by address into rows
 // of at most 2,048 words. Read data appears the cycle after the read and holds
-// until the next read, on both builds.
+// until the next read, on both builds. A write changes only the bits set in
+// the write mask, which drives the macros' bit masks.
 module kf_ram_1p #(
     parameter int DEPTH = 1024,
     parameter int WIDTH = 64
@@ -14,6 +15,7 @@ module kf_ram_1p #(
     input  logic                     i_we,
     input  logic [$clog2(DEPTH)-1:0] i_addr,
     input  logic [        WIDTH-1:0] i_wdata,
+    input  logic [        WIDTH-1:0] i_wmask,
     output logic [        WIDTH-1:0] o_rdata
 );
 
@@ -40,9 +42,11 @@ module kf_ram_1p #(
     logic [ROW_W-1:0] read_row_r;
     logic [ROWS-1:0][TILES*TILE_W-1:0] row_rdata;
     logic [TILES*TILE_W-1:0] wdata_wide;
+    logic [TILES*TILE_W-1:0] wmask_wide;
 
     assign macro_addr = MACRO_ADDR_W'(i_addr);
     assign wdata_wide = (TILES * TILE_W)'(i_wdata);
+    assign wmask_wide = (TILES * TILE_W)'(i_wmask);
     if (ROWS > 1) begin : g_row
       assign row = ROW_W'(i_addr >> MACRO_ADDR_W);
     end else begin : g_one_row
@@ -68,14 +72,15 @@ module kf_ram_1p #(
         localparam int MACRO_W = (t == TILES - 1) ? LAST_W : TILE_W;
         localparam int USED_W = (t == TILES - 1) ? LAST_BITS : TILE_W;
         logic [MACRO_W-1:0] tile_wdata;
+        logic [MACRO_W-1:0] tile_wmask;
         logic [MACRO_W-1:0] tile_rdata;
 
         assign tile_wdata = MACRO_W'(wdata_wide[t*TILE_W+:USED_W]);
+        assign tile_wmask = MACRO_W'(wmask_wide[t*TILE_W+:USED_W]);
         assign row_rdata[r][t*TILE_W+:TILE_W] = TILE_W'(tile_rdata);
 
 `ifdef KF_MACROS
-        // Write mask all ones, BIST port idle, A_DLY tied high as the macro
-        // datasheet requires.
+        // BIST port idle, A_DLY tied high as the macro datasheet requires
         `define KF_RAM_1P_MACRO(NAME) \
         NAME u_macro ( \
           .A_CLK      (i_clk), \
@@ -86,7 +91,7 @@ module kf_ram_1p #(
           .A_DIN      (tile_wdata), \
           .A_DLY      (1'b1), \
           .A_DOUT     (tile_rdata), \
-          .A_BM       ({MACRO_W{1'b1}}), \
+          .A_BM       (tile_wmask), \
           .A_BIST_CLK (1'b0), \
           .A_BIST_EN  (1'b0), \
           .A_BIST_MEN (1'b0), \
@@ -135,7 +140,7 @@ module kf_ram_1p #(
     always_ff @(posedge i_clk) begin
       if (i_en) begin
         if (i_we) begin
-          mem[i_addr] <= i_wdata;
+          mem[i_addr] <= (mem[i_addr] & ~i_wmask) | (i_wdata & i_wmask);
         end else begin
           rdata_r <= mem[i_addr];
         end

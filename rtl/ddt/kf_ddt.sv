@@ -18,7 +18,7 @@ module kf_ddt
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     // configuration
-    input  red_mode_t                 i_cfg_mode,
+    input  red_mode_t                 i_lkp_mode,
     input  logic      [         23:0] i_cfg_tick,
     input  logic      [          7:0] i_cfg_forget,
     output logic                      o_tick,
@@ -205,6 +205,7 @@ module kf_ddt
         .i_we   (ram_we_r[t]),
         .i_addr (ram_addr_r[t]),
         .i_wdata(p8_rows_r[t]),
+        .i_wmask('1),
         .o_rdata(ram_rdata[t])
     );
   end
@@ -368,7 +369,7 @@ module kf_ddt
         updated.arrived = p5_r.link ? 2'b10 : 2'b01;
       end
     end
-    remove = (i_cfg_mode == MODE_PRP) && !updated.own && updated.arrived[LINK_A] &&
+    remove = (i_lkp_mode == MODE_PRP) && !updated.own && updated.arrived[LINK_A] &&
         updated.arrived[LINK_B];
     if (remove) begin
       updated.valid = 1'b0;

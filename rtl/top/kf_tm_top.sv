@@ -316,7 +316,7 @@ module kf_tm_top
   ) u_ddt (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
-    .i_cfg_mode    (cfg.red_mode),
+    .i_lkp_mode    (cfg.red_mode),
     .i_cfg_tick    (cfg.ddt_tick),
     .i_cfg_forget  (cfg.ddt_forget),
     .o_tick        (ddt_tick),

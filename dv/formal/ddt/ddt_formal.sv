@@ -66,7 +66,7 @@ module ddt_formal
   ) dut (
       .i_clk         (i_clk),
       .i_rst_n       (rst_n),
-      .i_cfg_mode    (mode),
+      .i_lkp_mode    (mode),
       .i_cfg_tick    (24'd1),
       .i_cfg_forget  (forget),
       .o_tick        (tick),

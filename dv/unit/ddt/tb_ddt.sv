@@ -57,7 +57,7 @@ module tb_ddt;
   ) dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
-      .i_cfg_mode    (cfg_mode),
+      .i_lkp_mode    (cfg_mode),
       .i_cfg_tick    (cfg_tick),
       .i_cfg_forget  (cfg_forget),
       .o_tick        (tick),
