@@ -29,12 +29,15 @@ VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -O2 \
 
 all: lint elab test
 
-# Lint: Verilator -Wall and slang on the shipped build
+# Lint: Verilator -Wall and slang on the shipped build, Verible format of every RTL file
 lint:
 	verilator --lint-only -Wall rtl/lint.vlt -f $(RTL_F) --top $(TOP)
 	# useless-cast: casts that size a parameterized width to a fixed port
 	# width are useless only at full size, so they stay.
 	slang --top $(TOP) -f $(RTL_F) -Wextra -Wno-useless-cast -Werror
+	status=0; for file in rtl/*/*.sv; do \
+	  verible-verilog-format --verify $$file > /dev/null || { echo "not in Verible format: $$file"; status=1; }; \
+	done; exit $$status
 
 # Elaboration: no latch, loop, undriven or multiply driven net
 elab:

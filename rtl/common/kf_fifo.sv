@@ -1,18 +1,18 @@
 // Flop FIFO with first-word fall-through
 module kf_fifo #(
-  parameter int WIDTH = 8,
-  parameter int DEPTH = 4,
-  localparam int COUNT_W = $clog2(DEPTH + 1)
+    parameter  int WIDTH   = 8,
+    parameter  int DEPTH   = 4,
+    localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic               i_clk,
-  input  logic               i_rst_n,
-  input  logic               i_push,
-  input  logic [WIDTH-1:0]   i_data,
-  input  logic               i_pop,
-  output logic [WIDTH-1:0]   o_data,
-  output logic               o_empty,
-  output logic               o_full,
-  output logic [COUNT_W-1:0] o_count
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_push,
+    input  logic [  WIDTH-1:0] i_data,
+    input  logic               i_pop,
+    output logic [  WIDTH-1:0] o_data,
+    output logic               o_empty,
+    output logic               o_full,
+    output logic [COUNT_W-1:0] o_count
 );
 
   localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
