@@ -89,7 +89,12 @@ Test plan
      - random egress ``tready`` with unicast and multicast, full-rate ingress,
        random mixed traffic on fixed seeds
    * - ``test_targets.py``
-     - targets 1, 2 and 4, each printing its measured figure
+     - targets 1, 2 and 4, each printing its measured figure. The collision
+       of ten lossless frames runs with their first cells split over both
+       banks and with all ten in one bank. For the second, single-cell frames
+       sent before the rounds set each port's bank by the alternation rule,
+       and the test works out every first cell's bank from the cells each
+       port has taken
    * - ``test_pfc.py``
      - target 2 with the pause loop closed: sustained 9-to-1 oversubscription
        with pausing partners and an egress port that starts no paused frame

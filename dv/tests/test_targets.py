@@ -511,18 +511,44 @@ def collision_destinations(source):
     raise AssertionError(f"no destinations for source {source}")
 
 
-# The order in which the pipeline takes frames ending in one cycle is free, so every source
-# takes its turn as the sender of the frame to port 1.
-@pytest.mark.parametrize("source", [port for port in range(rm.NUM_PORTS) if port != 1])
-def test_idle_port_pick_collision(bench, source):
+def first_cell_banks(bench):
+    """Bank of the first cell of every frame taken by an ingress port, from the allocation
+    rule: port p takes its first cell after reset from bank p mod 2 and every later cell
+    from the other bank. Neither bank runs empty in these tests, so no cell comes from the
+    other bank by the fallback. Valid only when every frame took all its cells."""
+    taken = defaultdict(int)
+    banks = {}
+    for record in sorted(bench.log.txq, key=lambda record: (record.port, record.first)):
+        banks[(record.port, record.index)] = (record.port + taken[record.port]) % 2
+        taken[record.port] += cells(len(bench.stim.frame(record.port, record.index).data))
+    return banks
+
+
+def steer_banks(bench, feeders, first_bank, tag):
+    """Send one single-cell frame from every port whose GOOSE frame of the first round would
+    otherwise start in the other bank. Each round a port takes an odd number of cells, so
+    afterwards all ten GOOSE frames of a round start in one bank, and the bank alternates."""
+    backlog_cells = COLLISION_BACKLOG * cells(COLLISION_SIZE)
+    for port in range(rm.NUM_PORTS):
+        before = backlog_cells if port in feeders.values() else 0
+        if (port + before) % 2 != first_bank:
+            data = frames.plain(COLLISION_SIZE, port, 0, tag=tag)
+            bench.tx(port, data, 1 << (2 if port == 0 else 0))
+
+
+def pick_collision(bench, source, first_bank=None):
     # Ten 65-byte GOOSE frames end in one cycle, the one from source to idle port 1. Ports 2
     # to 9 drain a best-effort backlog of 65-byte frames at the line, started in one cycle,
     # so they pick their next frames together. Each round moves the GOOSE frames by one
-    # cycle against those picks.
+    # cycle against those picks. With first_bank set, frames sent ahead of the rounds put
+    # the first cells of all ten GOOSE frames of a round in one bank.
     destinations = collision_destinations(source)
     feeders = {port: (port + 1) % rm.NUM_PORTS for port in COLLISION_BUSY}
     rounds = []
     bench.pace_all("line")
+    if first_bank is not None:
+        steer_banks(bench, feeders, first_bank, 0x6C0 + source)
+        bench.sync()
     bench.wait(400)
     for number, offset in enumerate(COLLISION_OFFSETS):
         for port in COLLISION_BUSY:
@@ -560,7 +586,17 @@ def test_idle_port_pick_collision(bench, source):
             out[rx.port].append(rx)
     departure = {rx.data: rx for port in out for rx in out[port]}
     worst = {"idle": (-1, None), "port0": (-1, None), "busy": (-1, None)}
-    for offset, backlog, lossless in rounds:
+
+    # The bank rule holds only if every frame took all its cells
+    dropped = {(port, name): count for port in range(rm.NUM_PORTS)
+               for name, count in bench.model.counters[port].items()
+               if name.startswith("DROP_") and count}
+    if dropped:
+        bench.problems.append(f"frames dropped, so the first-cell banks are unknown: {dropped}")
+    banks = first_cell_banks(bench)
+    used = set()
+
+    for number, (offset, backlog, lossless) in enumerate(rounds):
         arrivals = {data: log.completed(sender, index)
                     for data, (sender, index, _) in lossless.items()}
         ends = {record.last for record in arrivals.values() if record is not None}
@@ -569,10 +605,23 @@ def test_idle_port_pick_collision(bench, source):
             continue
         end = ends.pop()
 
-        # Busy ports in step and still busy when the GOOSE frames are in
+        # First cells in one bank, or split over both
+        round_banks = {banks[(sender, index)] for sender, index, _ in lossless.values()}
+        if first_bank is not None and round_banks != {(first_bank + number) % 2}:
+            bench.problems.append(f"offset {offset}: GOOSE first cells in banks {round_banks}, "
+                                  f"not all in bank {(first_bank + number) % 2}")
+        if first_bank is None and round_banks != {0, 1}:
+            bench.problems.append(f"offset {offset}: GOOSE first cells all in bank {round_banks}")
+        used |= round_banks
+
+        # Busy ports in step and still busy when the GOOSE frames are in. With one bank the
+        # GOOSE writes come first on it and hold back the busy ports' reads, so there the
+        # ports are compared only up to the first GOOSE beat.
+        begin = min(record.first for record in arrivals.values())
+        in_step_until = end if first_bank is None else begin
         starts = defaultdict(set)
         for data, (port, index) in backlog.items():
-            if data in departure and departure[data].first <= end:
+            if data in departure and departure[data].first <= in_step_until:
                 starts[index].add(departure[data].first)
         if any(len(cycles) != 1 for cycles in starts.values()) or len(starts) < 2:
             bench.problems.append(f"offset {offset}: busy ports out of step: {dict(starts)}")
@@ -598,10 +647,30 @@ def test_idle_port_pick_collision(bench, source):
     if any(rx.data not in goose for rx in out[1]):
         bench.problems.append("port 1 sent frames other than the GOOSE frames")
 
+    name = "pick_collision" if first_bank is None else f"pick_collision_one_bank{first_bank}"
     for kind, (latency, offset) in worst.items():
-        figure(f"target4_pick_collision_src{source}_{kind}_max", latency, "cycles")
-        figure(f"target4_pick_collision_src{source}_{kind}_max_offset", offset, "cycles")
+        figure(f"target4_{name}_src{source}_{kind}_max", latency, "cycles")
+        figure(f"target4_{name}_src{source}_{kind}_max_offset", offset, "cycles")
+    figure(f"target4_{name}_src{source}_banks_used", sorted(used), "banks")
     bench.finish()
+
+
+COLLISION_SOURCES = [port for port in range(rm.NUM_PORTS) if port != 1]
+
+
+# The order in which the pipeline takes frames ending in one cycle is free, so every source
+# takes its turn as the sender of the frame to port 1.
+@pytest.mark.parametrize("source", COLLISION_SOURCES)
+def test_idle_port_pick_collision(bench, source):
+    # The first cells of the ten GOOSE frames of a round split over both banks
+    pick_collision(bench, source)
+
+
+# The bank of the first round is the parameter, so every offset meets both banks
+@pytest.mark.parametrize("source", COLLISION_SOURCES)
+@pytest.mark.parametrize("first_bank", [0, 1])
+def test_idle_port_pick_collision_one_bank(bench, source, first_bank):
+    pick_collision(bench, source, first_bank)
 
 
 # Each chunk sweeps the GOOSE arrival over part of the window, in steps of three cycles
