@@ -345,6 +345,9 @@ follow.
        response delay counts our frame in progress as 1,538 byte times where
        preamble and gap make it 1,558.
      - low
-     - README corrected. The response delay figure is listed in the known
-       issues. With it, ``HEAD_PAIR`` 68 still covers the window.
-     - none
+     - README corrected. The specification now counts the frame in progress
+       as 1,558 byte times, so the response delay is 4,295 byte times (2,749
+       cycles) and the window from the cell that enters XOFF 4,358.
+       ``HEAD_PAIR`` 68 still covers it.
+     - ``test_pfc.py::test_headroom_reset_values``,
+       ``test_pfc.py::test_headroom_limit``

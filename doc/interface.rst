@@ -294,28 +294,32 @@ dependency. A write that sets ``PAUSE_EN`` on port 8 or 9 is refused with
 ``pslverr`` and changes nothing.
 
 Headroom must cover every cell that arrives after a pair enters XOFF. The
-request waits behind our frame in progress (1,538 byte times with preamble,
-FCS and gap), then the PFC frame takes 84 byte times, the cable round trip
-125 at 100 m and the partner's reaction 480. The partner's MAC receive FIFO
-and our own pipeline add 2,048 bytes, which we count as byte times of wire.
-That gives the response delay, 4,275 byte times or 2,736 cycles at 1 Gb/s. A
-partner that keeps to it starts no frame of a priority from 2,736 cycles after
-that bit of ``o_pause_req`` rises, finishes the frame it has already started,
-and starts frames of the priority again 2,736 cycles after the bit falls.
-Frames of priorities that are not paused keep flowing in the meantime.
+request waits behind our frame in progress, at most a 1,534-byte stream frame
+at the reset ``MAX_LEN`` (1,524 bytes and the 10 the editor can add). With
+FCS, preamble and gap it takes 1,558 byte times. Then the PFC frame takes 84
+byte times, the cable round trip 125 at 100 m and the partner's reaction 480.
+The partner's MAC receive FIFO and our own pipeline add 2,048 bytes, which we
+count as byte times of wire. That gives the response delay, 4,295 byte times
+or 2,748.8 cycles at 1 Gb/s. A partner that keeps to it starts no frame of a
+priority from 2,749 cycles after that bit of ``o_pause_req`` rises, finishes
+the frame it has already started, and starts frames of the priority again
+2,749 cycles after the bit falls. Frames of priorities that are not paused
+keep flowing in the meantime.
 
 While cells are free, the request rises at most 40 cycles (63 byte times)
 after the first byte of the cell that puts the pair into XOFF has arrived.
 Counted from the start of that cell the partner can thus start frames for
-4,338 byte times. Every frame is charged
-whole cells, so the densest arrival is not the longest frame but the 129-byte
-one, which takes two cells for 153 byte times on the wire. In the worst case
-the partner sends 28 such frames and then starts a maximum-size frame (12
-cells) just before its time is up. That is 68 cells, the reset value of
-``HEAD_PAIR``. ``HEAD_SIZE`` resets to 1,088, which is 68 cells for each of
-sixteen pairs (eight edge ports, two lossless classes), and ``SHARED_SIZE`` to
-704, what is left of the 2,048 cells after eight guaranteed pools of 32. The
-burst budget for lossless traffic is the class's guaranteed pool for frames that cannot be
+4,358 byte times. Every frame is charged whole cells, so the densest arrival
+is not the longest frame but the 129-byte one, which takes two cells for 153
+byte times on the wire. In the worst case the partner sends 28 such frames
+(4,284 byte times) and then starts a maximum-size frame (12 cells) just before
+its time is up. That is 68 cells, the reset value of ``HEAD_PAIR``. With one
+more cell the frames ahead of the last one would take at least 4,368 byte
+times (28 frames of 129 bytes and one of 60), past the end of the window.
+``HEAD_SIZE`` resets to 1,088, which is 68 cells for each of sixteen pairs
+(eight edge ports, two lossless classes), and ``SHARED_SIZE`` to 704, what is
+left of the 2,048 cells after eight guaranteed pools of 32. The burst budget
+for lossless traffic is the class's guaranteed pool for frames that cannot be
 paused and ``HEAD_PAIR`` per pair for pausing frames.
 
 Duplicate discard

@@ -25,7 +25,9 @@ egress frames, APB results, pause and interrupt changes.
 For the pause loop the MAC models can act as link partners. An ingress MAC
 then keeps one transmit queue per wire priority, sees ``o_pause_req`` after
 the response delay of the specification, starts no frame of a priority it sees
-paused and sends frames of other priorities past the held ones. An egress MAC
+paused and sends frames of other priorities past the held ones. The delay of
+4,295 byte times is 2,748.8 cycles, and the partners take 2,749, the slowest
+that keeps to it. An egress MAC
 can take beats at 1 Gb/s with the gap, preamble and FCS of every frame, and
 its partner can pause and release priorities on ``i_pause_state`` on a random
 schedule of its own.

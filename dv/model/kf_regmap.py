@@ -11,9 +11,10 @@ COUNTER_MASK = 0xFFFFFFFF
 
 # Link partner response delay of the headroom rule: our frame in progress, the PFC frame,
 # the cable round trip, the partner's reaction, its receive FIFO and our pipeline, in byte
-# times. A byte time is 16/25 of a cycle, so the sum converts exactly.
-RESPONSE_BYTE_TIMES = 1538 + 84 + 125 + 480 + 2048
-PARTNER_DELAY = RESPONSE_BYTE_TIMES * 16 // 25
+# times. A byte time is 16/25 of a cycle. The partner delay is rounded up, so the slowest
+# partner the rule allows still starts a frame in the last cycle short of the delay.
+RESPONSE_BYTE_TIMES = 1558 + 84 + 125 + 480 + 2048
+PARTNER_DELAY = -(-RESPONSE_BYTE_TIMES * 16 // 25)
 
 # global registers
 ID = 0x000

@@ -614,7 +614,7 @@ def test_headroom_reset_values():
     """HEAD_PAIR resets to the densest arrival within the response delay and the rise of the
     request, HEAD_SIZE to that for each of the sixteen edge pairs, and SHARED_SIZE to the
     cells left after the guaranteed pools and the headroom."""
-    assert WINDOW_BYTE_TIMES == 4338
+    assert WINDOW_BYTE_TIMES == 4358
     assert densest_pattern(WINDOW_BYTE_TIMES) == [129] * 28 + [MAX_FRAME]
     assert WORST_DEMAND == 68
     assert HEAD_PAIR == WORST_DEMAND
@@ -709,14 +709,13 @@ class HeadroomRun:
                          ids=[f"{case[0]}-{case[1]}" for case in LIMIT_CASES])
 def test_headroom_limit(pattern, head_pair, drops):
     """The partners send the pattern of the window at line rate from the first headroom cell
-    on and stop starting frames 2,736 cycles after they see the request rise. A drop is
+    on and stop starting frames 2,749 cycles after they see the request rise. A drop is
     expected only when HEAD_PAIR is below the densest arrival within the window."""
     run = HeadroomRun(f"pfc_headroom_{pattern}_{head_pair}",
                       PATTERNS[pattern](WINDOW_BYTE_TIMES), head_pair)
     bench, load, log = run.bench, run.load, run.bench.log
-    # The densest pattern starts its last frame 2,742 cycles after its first, so the partner
-    # reaches it only if the request rises about 6 cycles or more after the first beat. An
-    # earlier rise is within the rule but shows here as fewer cells received.
+    # The densest pattern starts its last frame 2,742 cycles after its first, inside the
+    # partner delay, so every pair receives the whole pattern however early its request rises.
     other = {pair: run.received[pair] for pair in EDGE_PAIRS if run.received[pair] != run.demand}
     if other:
         bench.problems.append(f"pairs that received other than {run.demand} cells before the "
