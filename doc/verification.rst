@@ -25,7 +25,9 @@ egress frames, APB results, pause and interrupt changes.
 For the pause loop the MAC models can act as link partners. An ingress MAC
 then keeps one transmit queue per wire priority, sees ``o_pause_req`` after
 the response delay of the specification, starts no frame of a priority it sees
-paused and sends frames of other priorities past the held ones. An egress MAC
+paused and sends frames of other priorities past the held ones. The delay of
+4,295 byte times is 2,748.8 cycles, and the partners take 2,749, the slowest
+that keeps to it. An egress MAC
 can take beats at 1 Gb/s with the gap, preamble and FCS of every frame, and
 its partner can pause and release priorities on ``i_pause_state`` on a random
 schedule of its own.
@@ -89,7 +91,12 @@ Test plan
      - random egress ``tready`` with unicast and multicast, full-rate ingress,
        random mixed traffic on fixed seeds
    * - ``test_targets.py``
-     - targets 1, 2 and 4, each printing its measured figure
+     - targets 1, 2 and 4, each printing its measured figure. The collision
+       of ten lossless frames runs with their first cells split over both
+       banks and with all ten in one bank. For the second, single-cell frames
+       sent before the rounds set each port's bank by the alternation rule,
+       and the test works out every first cell's bank from the cells each
+       port has taken
    * - ``test_pfc.py``
      - target 2 with the pause loop closed: sustained 9-to-1 oversubscription
        with pausing partners and an egress port that starts no paused frame
