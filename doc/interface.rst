@@ -358,8 +358,10 @@ leaves the other copy free to be delivered.
 * **Both copies at once.** Two copies arriving in the same or adjacent cycles
   see each other, and exactly one of them is delivered to each destination.
 * **Capacity.** The table holds 4,096 entries in four sub-tables with a 32
-  entry stash. When the stash is full its oldest entry is evicted, counted in
-  ``DDT_OVERFLOW``, and ``IRQ_STATUS.STASH_OVERFLOW`` is set.
+  entry stash. When the stash is full its oldest entry is evicted. If that
+  entry is still live, the eviction is counted in ``DDT_OVERFLOW`` and
+  ``IRQ_STATUS.STASH_OVERFLOW`` is set. An expired entry is dropped without
+  a count.
 
 The sequence number is a 16-bit value compared for equality, so 0xFFFF and 0
 are unrelated keys. The table layout, hashes and pipeline are described in the
@@ -711,7 +713,8 @@ Global registers
      - STASH_USED
      - 5:0
      - 0
-     - Live stash entries
+     - Stash entries in use, including expired ones that the aging sweep has
+       not yet removed
    * - 0x020
      - GOOSE_TYPE
      - RW
@@ -1131,4 +1134,4 @@ Block counters:
    * - 0xC28
      - DDT_OVERFLOW
      - RC
-     - Entries evicted from a full stash
+     - Live entries evicted from a full stash
