@@ -8,16 +8,58 @@ serve. It holds 4,096 entries in four sub-tables of 256 four-way sets, one
 single-port RAM per sub-table, plus a 32-entry stash in flops. Lookups, own
 posts and the aging sweep are all operations of one read-modify-write
 pipeline that issues every second cycle, so each RAM alternates a read and a
-write. Writes still in flight are forwarded into the compare and the verdict,
-which is what makes two copies in the same or adjacent cycles behave as if
-they had come one after the other.
+write. An operation reads whole sets but writes back only the entries it
+changed, through the RAM write mask. Changes still in flight are forwarded
+into the compare and the verdict, which is what makes two copies in the same
+or adjacent cycles behave as if they had come one after the other.
+
+Ports
+-----
+
+``NUM_PORTS`` is 10. The frame pipeline drives the lookup and commit ports,
+the egress editor posts own frames, and the register block supplies the
+configuration and takes the statistics.
+
+==================  =====  ===========  ==============================================
+port                dir    width        meaning
+==================  =====  ===========  ==============================================
+``i_cfg_tick``      in     24           cycles per tick (``DDT_TICK``), 0 counts as 1
+``i_cfg_forget``    in     8            forget time F in ticks (``DDT_FORGET``)
+``o_tick``          out    1            pulses when the tick count advances
+``o_init_done``     out    1            init sweep finished
+``i_lkp_valid``     in     1            lookup request, only while ``o_lkp_ready``
+                                        is high
+``o_lkp_ready``     out    1            a lookup can be accepted in this cycle
+``i_lkp_sa``        in     48           source MAC of the copy
+``i_lkp_seq``       in     16           sequence number of the copy
+``i_lkp_link``      in     1            interlink the copy came in on (0 A, 1 B)
+``i_lkp_dest``      in     NUM_PORTS    destinations asked for
+``i_lkp_mode``      in     2            redundancy mode of the copy's frame,
+                                        sampled with the lookup and used for the
+                                        PRP removal rule of that operation
+``o_res_valid``     out    1            result of the lookup accepted
+                                        ``DDT_LKP_LAT`` cycles earlier
+``o_res_dest``      out    NUM_PORTS    destinations the copy may still serve
+``o_res_dup``       out    1            the copy matched a live entry
+``o_res_own``       out    1            the copy matched a live own entry
+``i_cmt_valid``     in     1            commit, the cycle after ``o_res_valid``
+``i_cmt_kept``      in     NUM_PORTS    destinations admission kept
+``i_own_valid``     in     1            own-frame post
+``o_own_ready``     out    1            own post queue has room
+``i_own_sa``        in     48           source MAC of the own frame
+``i_own_seq``       in     16           sequence number of the own frame
+``o_evt_overflow``  out    1            live stash entry evicted
+``o_stash_used``    out    6            stash fill level
+==================  =====  ===========  ==============================================
 
 Table geometry
 --------------
 
 A key (SA, seq) has one candidate set in each sub-table. A RAM row holds the
-four ways of one set, so one read returns a whole set and one write replaces
-it.
+four ways of one set, so one read returns a whole set. A write carries the
+same entry in all four ways of the row and a write mask that selects the ways
+to change, so it changes one entry, or the expired ways of a sweep, and
+leaves the rest of the row as the RAM holds it.
 
 =================  ==========================  =========================
 item               full size                   formal harness
@@ -69,6 +111,9 @@ sa         48          source MAC
 seq        16          sequence number
 =========  ==========  =====================================================
 
+An entry whose age has passed the forget time is expired but keeps its valid
+bit until the sweep clears it.
+
 Ticks and aging
 ---------------
 
@@ -105,38 +150,71 @@ writes (c + 8) of all operations on opposite cycles.
 =======  =======  ============================================================
 cycle    stage    action
 =======  =======  ============================================================
-c        issue    slot arbitration, CRC hashes, tick sampled, RAM address
-                  flopped
+c        issue    slot arbitration, CRC hashes, tick and lookup mode sampled,
+                  RAM address flopped
 c + 1    p1       four RAM reads, one row per sub-table
 c + 2    p2       RAM data captured in flops with no logic in front
-c + 3    p3       forwarding from p7 and p9, key and age compare of the 16
-                  ways and the stash
+c + 3    p3       changes in p7 and p9 laid over the ways they cover, key
+                  and age compare of the 16 ways and the stash, hit entry
+                  selected
 c + 4    p4       change of the operation in p6 applied, first hit, result,
-                  insert choice, sweep clean-up
+                  insert choice, ways the sweep clears, base entry
 c + 5    p5       ``o_res_valid``, ``o_res_dest``, ``o_res_dup``,
-                  ``o_res_own``, new row or stash entry formed without the
-                  commit mask, stash updated at the end of the cycle
+                  ``o_res_own``, new entry or cleared ways formed into the
+                  change register without the commit mask, stash updated at
+                  the end of the cycle
 c + 6    p6       ``i_cmt_valid`` and ``i_cmt_kept`` arrive, kept bits merged
-                  into the row or the stash entry
-c + 7    p7       row held, because c + 7 is a read cycle
-c + 8    p8       RAM write from flops
-c + 9    p9       written row kept one more cycle for forwarding
+                  into the change or the stash entry
+c + 7    p7       change held, because c + 7 is a read cycle, RAM port
+                  flopped
+c + 8    p8       masked RAM write from flops
+c + 9    p9       change kept one more cycle for forwarding
 =======  =======  ============================================================
 
 ``DDT_LKP_LAT`` is 5, and the frame pipeline delays its descriptors by the
 same constant. The compare and the verdict take a cycle each, and every
-forwarded row comes from a register, so no path runs from one operation's
+forwarded change comes from a register, so no path runs from one operation's
 update through the next operation's compare.
+
+Whole rows exist only between the RAM outputs and the compare. From the
+verdict on, an operation carries one entry, and its change register holds
+one change.
+
+===========  ======================  ==========================================
+field        width                   contents
+===========  ======================  ==========================================
+``valid``    1                       the change writes the RAM
+``row``      ``log2(SETS)``          set index, the same in every sub-table
+                                     the change covers
+``ways``     4 x 4                   ways to write, per sub-table
+``entry``    86                      the entry written into every way in
+                                     ``ways``
+===========  ======================  ==========================================
+
+A lookup or own post that ends in a set covers exactly one way, the one it
+hit or filled, and its entry is the entry after the operation. A sweep covers
+the ways it found expired in each of the four rows, and its entry is all
+zeros. An operation that ends in the stash covers no way and writes nothing.
+The change moves unchanged from p6 to p9, except that the commit mask is ORed
+into the sent bits of its entry in p6.
+
+The RAM of sub-table *t* is written in p8 when ``ways[t]`` is not zero. Its
+data input is the p8 entry repeated in all four ways, and its write mask is
+``ways[t]`` with each bit repeated over the 86 bits of its way. Both come
+straight from the p8 flops. The init sweep uses the same port with an
+all-zero entry and an all-ones mask.
 
 The stages are split over the modules below, and ``kf_ddt`` wires them
 together. The types that do not depend on the table size and the liveness
-check are in ``kf_ddt_pkg``.
+check are in ``kf_ddt_pkg``. The entry layout depends on ``NUM_PORTS``, so
+it is declared once in ``kf_ddt`` and handed to ``kf_ddt_match`` as a type
+parameter.
 
 =================  ========================================================
 module             contents
 =================  ========================================================
 ``kf_ddt``         RAMs, operation registers of every stage, RAM data
-                   capture (p2), update (p5), commit (p6), row registers
+                   capture (p2), update (p5), commit (p6), change registers
                    and RAM write (p6 to p9), result outputs
 ``kf_ddt_issue``   tick counter, init sweep, own post FIFO, slot
                    arbitration, both key hashes, operation select
@@ -163,45 +241,150 @@ Forwarding
 ----------
 
 When operation X compares in cycle c + 3, three older operations may have
-written, or be about to write, rows that X read in c + 1.
+written, or be about to write, entries of rows that X read in c + 1.
 
 * The operation three slots older is in p9. It wrote in c + 2.
 * The operation two slots older is in p7. Its commit mask is already merged
   and it writes in c + 4.
 * The operation one slot older is in p5, where it is still forming its
-  entry. Its commit mask arrives in c + 4.
+  change. Its commit mask arrives in c + 4.
 
-The first two are forwarded into the compare from their registers. A
-forwarded row replaces the row X read when the sub-table and the set index
-match, and the younger write wins. The operation four slots older wrote in c,
+The first two are forwarded into the compare from their change registers.
+For every sub-table *t* and way *w*, when a change covers way *w* of
+sub-table *t* and its row equals X's set index in *t*, the change's entry
+replaces the entry X read. Where both cover a way, the p7 change wins,
+because it was issued later. The operation four slots older wrote in c,
 before X read. The stash X compares against already holds every change of
 those operations.
 
-The operation one slot older (call it Y) is applied in the verdict, in c + 4,
-while Y sits in p6. Y's new row replaces X's row where the set matches, with
-Y's commit mask merged in the same cycle, so X later writes back a row that
-contains Y's entry. X is not compared against that row again. Y changed one
-entry only, so the verdict corrects the compare's hit and live bits instead:
+The compare produces, per way, whether the entry is valid, whether it is
+live at X's tick and whether it matches X's key, plus the same for every
+stash entry. It also selects the entry of the matching way, which is the
+only entry of the rows that goes on to the verdict. A key has at most one
+live entry, so the select is an AND-OR over the 16 ways.
 
-* If X has Y's key, the only entry X can hit is the one Y left, in Y's place.
-  It is a hit when Y did not remove it and it is live at X's tick, and its
-  sent mask is Y's plus Y's commit mask.
-* Otherwise Y's entry is no hit for X, and the way Y wrote is the only one
-  whose liveness can change, which matters for the insert choice. A sweep
-  changes no liveness at all because it clears only ways that are already
-  dead. When Y removed a stash entry, dropped the stash head on a full append
-  or popped an expired head, X's stash hits above that slot move down by one.
+The operation one slot older (call it Y) is applied in the verdict, in
+c + 4, while Y sits in p6. Y changed one entry or cleared some expired ways,
+so the verdict corrects the compare's bits instead of comparing again:
 
-These rules rest on two facts. A key has at most one live entry, which an
+* If X has Y's key, the only entry X can hit is the one Y left, in Y's place
+  (a way or a stash slot). It is a hit when Y did not remove it and it is
+  live at X's tick. Its sent mask is Y's plus Y's commit mask, and that
+  entry, with the commit mask ORed in, is X's base entry.
+* Otherwise Y's entry is no hit for X. Where Y's change covers ways of X's
+  rows, those ways take the validity and liveness of Y's entry at X's tick,
+  which matters for the insert choice and for a sweep. An entry write is live
+  unless it removed its entry, and a sweep's cleared ways are never live.
+  When Y removed a stash entry, dropped the stash head on a full append or
+  popped an expired head, X's stash hits above that slot move down by one.
+
+X's base entry is the entry it will update. It is Y's entry when X has Y's
+key, the stash entry at the corrected slot (read in p4, after Y's stash
+update) for a stash hit, and the entry selected in the compare for a hit in
+a way. A miss builds a new entry and needs no base.
+
+These rules rest on three facts. A key has at most one live entry, which an
 assertion checks. An expired entry stays expired until the sweep clears it,
-which the configuration rule under ticks and aging guarantees. Forwarding
-whole rows covers both cases the design has to handle: two copies of one
-frame see each other's entry, and two different keys whose inserts pick the
-same set see each other's way, so neither overwrites the other.
+which the configuration rule under ticks and aging guarantees. The liveness
+of a way changes only by a write that covers it. Forwarding per way covers
+both cases the design has to handle: two copies of one frame see each
+other's entry, and two different keys whose inserts pick the same set see
+each other's way, so neither picks the way the other filled.
 
 The commit mask only adds sent bits. It never decides a hit, a place or a
 removal, so the path from ``i_cmt_kept`` is a few gates into
-``o_res_dest`` and the row registers.
+``o_res_dest``, the base entry and the change registers.
+
+Write-back
+----------
+
+Changes reach the RAM in issue order, one every second cycle at most, and
+each write changes only the ways its change covers. When two operations
+write the same way, the younger one writes later, and it saw the older one's
+entry through forwarding, so its entry already contains the older change.
+When they write different ways of one row, neither write touches the other's
+way and the order does not matter. So no write ever carries a copy of an
+entry that another operation owns, and a late commit mask cannot be lost.
+
+Cases that meet in one row
+--------------------------
+
+The examples give the cycle each operation is accepted. The RAM writes of
+operations accepted in c and c + 2 fall in c + 8 and c + 10.
+
+**An insert into a way that a sweep is clearing.** The order of the two
+decides which one must see the other.
+
+* Sweep S in c, insert X in c + 2, same row of sub-table 1, way 2 expired.
+  S clears way 2 (its change covers way 2 with an empty entry). X compares in
+  c + 5 on the RAM data, where way 2 holds the expired entry, and applies S's
+  change in c + 6, which leaves way 2 not live. X picks way 2. S writes zeros
+  to way 2 in c + 8 and X writes its new entry there in c + 10. Way 2 holds
+  X's entry. Because an expired way already counts as free, the sweep never
+  changes where an insert goes.
+* Insert X in c, sweep S in c + 2. X picks way 2, which holds an expired
+  entry. S compares in c + 5 on the RAM data, where way 2 still holds that
+  expired entry, but in c + 6 it applies X's change, which covers way 2 with
+  an entry that is live at S's tick. S leaves way 2 out of its change. X
+  writes way 2 in c + 8, and S writes its other expired ways, if any, in
+  c + 10. Had S cleared way 2, the second copy of X's frame would find
+  nothing and be delivered. With S in c + 4 or c + 6 the same happens through
+  the p7 or p9 change, and from c + 8 on S reads X's entry from the RAM.
+
+**Two operations one slot apart writing different ways of one row.** Y in
+c inserts key K1 into way 0 of set 5 in sub-table 1, and X in c + 2 inserts
+key K2, whose candidate set in sub-table 1 is also set 5. In c + 6 X applies
+Y's change, so way 0 counts as live in X's insert choice, and X picks way 1
+of that set (or a set with fewer live ways). Y writes way 0 in c + 8 and X
+writes way 1 in c + 10, each with its own mask. Both entries are kept. A hit
+that changes the arrived bits of way 0 and an insert into way 1 behave the
+same way.
+
+**A commit after a later operation changed another way of the row.** Y in c
+hits K1 in way 0 and gets its commit mask k in c + 6. X in c + 2 inserts K2
+into way 1 of the same row, with its verdict in the same cycle c + 6. Y's
+change takes k in c + 6 and writes way 0 with the merged sent bits in c + 8.
+X writes only way 1 in c + 10, so it can neither drop k nor be undone by Y.
+If X has key K1, its verdict in c + 6 takes Y's entry with k ORed in, and its
+own write of way 0 in c + 10 contains k. An operation in c + 4 sees Y's
+merged entry in its p7 change.
+
+**Both copies in the same and adjacent cycles.** The frame pipeline
+presents copies one per slot, so copies that reach it in the same cycle are
+accepted in c and c + 2. Copy A in c misses and inserts into way 3 of set 9
+in sub-table 0 with arrived = A, result D (all destinations asked for), and
+admission keeps k in c + 6. Copy B in c + 2 compares in c + 5 without A's
+entry, and in c + 6 applies A's change. B has A's key, so it hits way 3,
+and its sent mask is k from ``i_cmt_kept`` in that same cycle. B's result
+in c + 7 is a duplicate with ``o_res_dest`` = B's destinations minus k. B's
+entry has arrived = both. When B was accepted in PRP mode it is removed
+(valid cleared), in HSR mode it stays. A writes way 3 in c + 8 and B writes way 3 in c + 10, so way
+3 ends as B left it. B in c + 4 finds A's merged entry in the p7 change, B
+in c + 6 in the p9 change, and B from c + 8 on in the RAM. When A went to
+the stash, B finds the entry in A's stash slot instead, in the same cycles.
+
+**A stash overflow meeting a sweep.** The stash changes in p5 only, and one
+operation issues per slot, so two stash changes never fall in one cycle.
+
+* Sweep S in c, full append X in c + 2. S pops an expired head in c + 5. X
+  sees the lower fill level in its own p5 (c + 7), so it appends behind the
+  youngest entry and drops nothing. X's stash hits were moved down by one in
+  its verdict.
+* Full append X in c, sweep S in c + 2. X drops the head in c + 5, with
+  ``o_evt_overflow`` if the head was live. S checks the new head in c + 7
+  and pops it if it has expired.
+
+The sweep's cleared ways never turn a stash append into a way insert, because
+an expired way already counts as free for the insert choice.
+
+**Reset in mid-pipeline.** Reset clears every valid bit of the pipeline and
+the RAM port registers, so the changes in p6 to p9 are dropped, and a
+lookup whose result has not appeared gets none. A write in the cycle reset
+is first sampled may still reach the RAM. The RAMs therefore hold any mix of
+old entries and partly written operations, and the init sweep then writes a
+zero row, with an all-ones mask, to every row before ``o_lkp_ready`` or
+``o_own_ready`` rises. The stash fill level is reset to zero. A commit seen
+during reset or the init sweep is ignored.
 
 Lookup outcome
 --------------
@@ -217,8 +400,10 @@ no live entry          0          0          D              insert, sent = kept,
                                                             arrived = L
 =====================  =========  =========  =============  ==========================
 
-In PRP mode an entry whose arrived mask becomes both links is removed in the
-same write, unless it is an own entry. HSR entries and own entries are never
+When the lookup was accepted in PRP mode (``i_lkp_mode``), an entry whose
+arrived mask becomes both links is removed in the same write, unless it is an
+own entry. The mode of the lookup decides this, whatever mode the entry was
+inserted in. HSR entries and own entries are never
 removed early. The commit mask is ANDed with the result mask, so a kept bit
 outside ``o_res_dest`` is ignored.
 
@@ -249,12 +434,13 @@ one cycle.
 Sweep
 -----
 
-A sweep operation reads the same row in all four sub-tables, clears every
-way that is not live at the sweep's tick, and writes all four rows back. It
-also pops the stash head when that has expired. Because the sweep runs in the
-same pipeline, it sees every lookup write in flight through forwarding and
-never undoes one. A lookup that follows a sweep of its row sees the cleared
-row the same way.
+A sweep operation reads the same row in all four sub-tables and clears every
+way that is valid but not live at the sweep's tick. Its change covers exactly
+those ways, and a sub-table whose row has none is not written. It also pops
+the stash head when that has expired. Because the sweep runs in the same
+pipeline, it sees every write in flight through forwarding and never clears
+a way that an older operation has just filled. A lookup that follows a sweep
+of its row sees the cleared ways the same way.
 
 Own entries
 -----------
@@ -269,8 +455,8 @@ Reset and init
 
 Reset clears all control state: the tick counter, slot state, pipeline valid
 bits, stash fill level and own FIFO. The RAM rows are not reset. After reset
-the unit writes zero rows to all ``SETS`` rows of the four RAMs, one row per
-cycle, and ``o_init_done``, ``o_lkp_ready`` and ``o_own_ready`` stay low until
+the unit writes zero rows, with an all-ones write mask, to all ``SETS`` rows
+of the four RAMs, one row per cycle, and ``o_init_done``, ``o_lkp_ready`` and ``o_own_ready`` stay low until
 then. ``o_init_done`` and ``o_lkp_ready`` rise in the same cycle, so a lookup
 can be accepted in the first cycle after init.
 
@@ -297,6 +483,12 @@ These rules were open in the plan and were fixed while the models were built.
   expired stash head does not count as an overflow.
 * The sweep claims one slot in four at least, and the forget time and tick
   must satisfy the rule given under ticks and aging.
+* A write changes only the ways its operation hit, filled or cleared. The
+  sweep decides which ways to clear from the rows after forwarding, because a
+  sweep working from the RAM data alone zeroes an entry inserted one slot
+  earlier.
+* The PRP removal rule follows the mode the lookup was accepted in, so a
+  change of ``RED_CTRL.MODE`` never applies to a frame already in flight.
 
 Verification
 ------------
