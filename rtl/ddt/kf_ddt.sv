@@ -1,9 +1,11 @@
 // Duplicate discard table. Every operation (lookup, own post or aging sweep)
 // hashes its key into one set per sub-table, reads those sets, compares them
-// and the stash against the key, and writes one row back after the commit.
-// Operations issue every second cycle so the single-port RAMs alternate read
-// and write. Writes still in flight are forwarded from registers into the
-// compare, and the change of the operation one slot older into the verdict.
+// and the stash against the key, and after the commit writes back only the
+// entry it hit or filled, or the ways a sweep found expired, through the RAM
+// write mask. Operations issue every second cycle so the single-port RAMs
+// alternate read and write. Changes still in flight are forwarded per way
+// from registers into the compare, and the change of the operation one slot
+// older into the verdict.
 module kf_ddt
   import kf_tm_pkg::*;
   import kf_ddt_pkg::*;
@@ -60,8 +62,9 @@ module kf_ddt
 
   typedef logic [IDX_W-1:0] idx_t;
   typedef logic [NUM_PORTS-1:0] mask_t;
+  typedef logic [SUBTABLES-1:0][WAYS-1:0] ways_t;
 
-  // kf_ddt_match repeats this layout
+  // The only declaration of the entry, kf_ddt_match takes it as a parameter
   typedef struct packed {
     logic valid;
     logic own;
@@ -82,6 +85,7 @@ module kf_ddt
   typedef struct packed {
     logic valid;
     op_kind_t kind;
+    red_mode_t mode;
     mac_t sa;
     seq_t seq;
     logic link;
@@ -102,10 +106,12 @@ module kf_ddt
     mask_t dest;
   } verdict_t;
 
+  // One change on its way to the RAM: one entry, or the ways a sweep clears
   typedef struct packed {
-    logic valid;
-    logic [SUBTABLES-1:0] enable;
-    idx_t [SUBTABLES-1:0] idx;
+    logic   valid;
+    idx_t   row;
+    ways_t  ways;
+    entry_t entry;
   } write_t;
 
   // What an operation changed, for the next one to apply
@@ -122,7 +128,6 @@ module kf_ddt
     logic shift;
     logic [SLOT_W-1:0] shift_from;
     mask_t dest;
-    entry_t entry;
   } change_t;
 
   // Issue
@@ -144,6 +149,7 @@ module kf_ddt
       .o_init_done  (o_init_done),
       .i_lkp_valid  (i_lkp_valid),
       .o_lkp_ready  (o_lkp_ready),
+      .i_lkp_mode   (i_lkp_mode),
       .i_lkp_sa     (i_lkp_sa),
       .i_lkp_seq    (i_lkp_seq),
       .i_lkp_link   (i_lkp_link),
@@ -154,6 +160,7 @@ module kf_ddt
       .i_own_seq    (i_own_seq),
       .o_op_valid   (issue_op.valid),
       .o_op_kind    (issue_op.kind),
+      .o_op_mode    (issue_op.mode),
       .o_op_sa      (issue_op.sa),
       .o_op_seq     (issue_op.seq),
       .o_op_link    (issue_op.link),
@@ -170,21 +177,17 @@ module kf_ddt
   op_t p4_r;
   op_t p5_r;
   rows_t p3_rows_r;
-  rows_t p5_rows_r;
+  entry_t p5_base;
+  ways_t p5_clear;
   verdict_t p5_verdict_r;
   change_t p6_change_r;
   change_t p6_change_nxt;
-  write_t p6_r;
-  write_t p6_nxt;
-  rows_t p6_rows_r;
-  rows_t p6_rows_nxt;
-  write_t p7_r;
-  rows_t p7_rows_r;
-  rows_t p7_rows_nxt;
-  write_t p8_r;
-  rows_t p8_rows_r;
-  write_t p9_r;
-  rows_t p9_rows_r;
+  write_t p6_write_r;
+  write_t p6_write_nxt;
+  write_t p7_write_r;
+  write_t p7_write_nxt;
+  write_t p8_write_r;
+  write_t p9_write_r;
   rows_t ram_rdata;
 
   // RAM port registers
@@ -195,7 +198,16 @@ module kf_ddt
   idx_t [SUBTABLES-1:0] ram_addr_r;
   idx_t [SUBTABLES-1:0] ram_addr_nxt;
 
+  // The p8 entry goes to every way, and the mask picks the ways it changes
   for (genvar t = 0; t < SUBTABLES; t++) begin : g_ram
+    row_t ram_wdata;
+    row_t ram_wmask;
+
+    for (genvar w = 0; w < WAYS; w++) begin : g_way
+      assign ram_wdata[w] = p8_write_r.entry;
+      assign ram_wmask[w] = {ENTRY_W{p8_write_r.ways[t][w]}};
+    end
+
     kf_ram_1p #(
         .DEPTH(SETS),
         .WIDTH(ROW_W)
@@ -204,8 +216,8 @@ module kf_ddt
         .i_en   (ram_en_r[t]),
         .i_we   (ram_we_r[t]),
         .i_addr (ram_addr_r[t]),
-        .i_wdata(p8_rows_r[t]),
-        .i_wmask('1),
+        .i_wdata(ram_wdata),
+        .i_wmask(ram_wmask),
         .o_rdata(ram_rdata[t])
     );
   end
@@ -255,11 +267,8 @@ module kf_ddt
     commit_kept = (p6_change_r.valid && p6_change_r.lookup && i_cmt_valid) ?
         (i_cmt_kept & p6_change_r.dest) : '0;
 
-    p7_rows_nxt = p6_rows_r;
-    if (p6_change_r.lookup && !p6_change_r.in_stash) begin
-      p7_rows_nxt[p6_change_r.sub][p6_change_r.way].sent =
-          p6_rows_r[p6_change_r.sub][p6_change_r.way].sent | commit_kept;
-    end
+    p7_write_nxt = p6_write_r;
+    p7_write_nxt.entry.sent = p6_write_r.entry.sent | commit_kept;
 
     stash_merge = p6_change_r.valid && p6_change_r.lookup && p6_change_r.in_stash &&
         !p6_change_r.removed;
@@ -272,64 +281,64 @@ module kf_ddt
   kf_ddt_match #(
       .NUM_PORTS(NUM_PORTS),
       .SETS     (SETS),
-      .STASH    (STASH)
+      .STASH    (STASH),
+      .ENTRY_T  (entry_t)
   ) u_match (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_cfg_forget     (i_cfg_forget),
-      .i_p3_sa          (p3_r.sa),
-      .i_p3_seq         (p3_r.seq),
-      .i_p3_tick        (p3_r.tick),
-      .i_p3_idx         (p3_r.idx),
-      .i_p3_rows        (p3_rows_r),
-      .i_p5_valid       (p5_r.valid),
-      .i_p5_kind        (p5_r.kind),
-      .i_p5_sa          (p5_r.sa),
-      .i_p5_seq         (p5_r.seq),
-      .i_p5_idx         (p5_r.idx),
-      .i_p7_valid       (p7_r.valid),
-      .i_p7_enable      (p7_r.enable),
-      .i_p7_idx         (p7_r.idx),
-      .i_p7_rows        (p7_rows_r),
-      .i_p9_valid       (p9_r.valid),
-      .i_p9_enable      (p9_r.enable),
-      .i_p9_idx         (p9_r.idx),
-      .i_p9_rows        (p9_rows_r),
-      .i_stash_entries  (stash_entries),
-      .i_stash_count    (stash_count),
-      .i_p4_valid       (p4_r.valid),
-      .i_p4_kind        (p4_r.kind),
-      .i_p4_dest        (p4_r.dest),
-      .i_p6_valid       (p6_change_r.valid),
-      .i_p6_keyed       (p6_change_r.keyed),
-      .i_p6_in_stash    (p6_change_r.in_stash),
-      .i_p6_live        (p6_change_r.live_for_next),
-      .i_p6_sub         (p6_change_r.sub),
-      .i_p6_way         (p6_change_r.way),
-      .i_p6_slot        (p6_change_r.slot),
-      .i_p6_shift       (p6_change_r.shift),
-      .i_p6_shift_from  (p6_change_r.shift_from),
-      .i_p6_own         (p6_change_r.entry.own),
-      .i_p6_sent        (p6_change_r.entry.sent),
-      .i_p6_kept        (commit_kept),
-      .i_p6_write_valid (p6_r.valid),
-      .i_p6_write_enable(p6_r.enable),
-      .i_p6_rows        (p7_rows_nxt),
-      .o_p5_rows        (p5_rows_r),
-      .o_p5_hit         (p5_verdict_r.hit),
-      .o_p5_in_stash    (p5_verdict_r.in_stash),
-      .o_p5_sub         (p5_verdict_r.sub),
-      .o_p5_way         (p5_verdict_r.way),
-      .o_p5_slot        (p5_verdict_r.slot),
-      .o_p5_own         (p5_verdict_r.own),
-      .o_p5_dup         (p5_verdict_r.dup),
-      .o_p5_dest        (p5_verdict_r.dest)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cfg_forget    (i_cfg_forget),
+      .i_p3_sa         (p3_r.sa),
+      .i_p3_seq        (p3_r.seq),
+      .i_p3_tick       (p3_r.tick),
+      .i_p3_idx        (p3_r.idx),
+      .i_p3_rows       (p3_rows_r),
+      .i_p5_valid      (p5_r.valid),
+      .i_p5_kind       (p5_r.kind),
+      .i_p5_sa         (p5_r.sa),
+      .i_p5_seq        (p5_r.seq),
+      .i_p5_idx        (p5_r.idx),
+      .i_p7_valid      (p7_write_r.valid),
+      .i_p7_row        (p7_write_r.row),
+      .i_p7_ways       (p7_write_r.ways),
+      .i_p7_entry      (p7_write_r.entry),
+      .i_p9_valid      (p9_write_r.valid),
+      .i_p9_row        (p9_write_r.row),
+      .i_p9_ways       (p9_write_r.ways),
+      .i_p9_entry      (p9_write_r.entry),
+      .i_stash_entries (stash_view),
+      .i_stash_count   (stash_count),
+      .i_p4_valid      (p4_r.valid),
+      .i_p4_kind       (p4_r.kind),
+      .i_p4_dest       (p4_r.dest),
+      .i_p6_valid      (p6_change_r.valid),
+      .i_p6_keyed      (p6_change_r.keyed),
+      .i_p6_in_stash   (p6_change_r.in_stash),
+      .i_p6_live       (p6_change_r.live_for_next),
+      .i_p6_way        (p6_change_r.way),
+      .i_p6_sub        (p6_change_r.sub),
+      .i_p6_slot       (p6_change_r.slot),
+      .i_p6_shift      (p6_change_r.shift),
+      .i_p6_shift_from (p6_change_r.shift_from),
+      .i_p6_write_valid(p6_write_r.valid),
+      .i_p6_ways       (p6_write_r.ways),
+      .i_p6_entry      (p6_write_r.entry),
+      .i_p6_kept       (commit_kept),
+      .o_p5_base       (p5_base),
+      .o_p5_clear      (p5_clear),
+      .o_p5_hit        (p5_verdict_r.hit),
+      .o_p5_in_stash   (p5_verdict_r.in_stash),
+      .o_p5_sub        (p5_verdict_r.sub),
+      .o_p5_way        (p5_verdict_r.way),
+      .o_p5_slot       (p5_verdict_r.slot),
+      .o_p5_own        (p5_verdict_r.own),
+      .o_p5_dup        (p5_verdict_r.dup),
+      .o_p5_dest       (p5_verdict_r.dest)
   );
 
-  // Update stage (p5): the result is out and the new row or stash entry is
-  // formed without the kept mask, which is merged one cycle later in p6.
+  // Update stage (p5): the result is out and the new entry or the sweep's
+  // cleared ways are formed without the kept mask, which is merged one cycle
+  // later in p6.
 
-  entry_t base;
   entry_t updated;
   logic   remove;
   logic   overflow;
@@ -338,16 +347,10 @@ module kf_ddt
 
   always_comb begin
     stash_full = (32'(stash_count) == STASH);
-    head_live  = is_live(stash_view[0].valid, stash_view[0].stamp, p5_r.tick, i_cfg_forget);
-
-    if (p5_verdict_r.in_stash) begin
-      base = stash_view[p5_verdict_r.slot];
-    end else begin
-      base = p5_rows_r[p5_verdict_r.sub][p5_verdict_r.way];
-    end
+    head_live = is_live(stash_view[0].valid, stash_view[0].stamp, p5_r.tick, i_cfg_forget);
 
     // entry after this operation
-    updated = base;
+    updated = p5_base;
     if (p5_verdict_r.hit) begin
       if (p5_r.kind == OP_OWN) begin
         updated.own = 1'b1;
@@ -369,23 +372,23 @@ module kf_ddt
         updated.arrived = p5_r.link ? 2'b10 : 2'b01;
       end
     end
-    remove = (i_lkp_mode == MODE_PRP) && !updated.own && updated.arrived[LINK_A] &&
-        updated.arrived[LINK_B];
+    remove = (p5_r.kind == OP_LOOKUP) && (p5_r.mode == MODE_PRP) && !updated.own &&
+        updated.arrived[LINK_A] && updated.arrived[LINK_B];
     if (remove) begin
       updated.valid = 1'b0;
     end
 
-    // row writes
-    p6_nxt = '0;
-    p6_rows_nxt = p5_rows_r;
-    p6_nxt.idx = p5_r.idx;
+    // one entry, or the expired ways of a sweep
+    p6_write_nxt = '0;
     if (p5_r.valid && (p5_r.kind == OP_SWEEP)) begin
-      p6_nxt.valid  = 1'b1;
-      p6_nxt.enable = '1;
+      p6_write_nxt.valid = (p5_clear != '0);
+      p6_write_nxt.row   = p5_r.idx[0];
+      p6_write_nxt.ways  = p5_clear;
     end else if (p5_r.valid && !p5_verdict_r.in_stash) begin
-      p6_nxt.valid = 1'b1;
-      p6_nxt.enable[p5_verdict_r.sub] = 1'b1;
-      p6_rows_nxt[p5_verdict_r.sub][p5_verdict_r.way] = updated;
+      p6_write_nxt.valid = 1'b1;
+      p6_write_nxt.row = p5_r.idx[p5_verdict_r.sub];
+      p6_write_nxt.ways[p5_verdict_r.sub][p5_verdict_r.way] = 1'b1;
+      p6_write_nxt.entry = updated;
     end
 
     // stash command
@@ -415,7 +418,8 @@ module kf_ddt
     p6_change_nxt.keyed = (p5_r.kind != OP_SWEEP);
     p6_change_nxt.in_stash = p5_verdict_r.in_stash;
     p6_change_nxt.removed = remove;
-    p6_change_nxt.live_for_next = is_live(updated.valid, updated.stamp, p3_r.tick, i_cfg_forget);
+    p6_change_nxt.live_for_next = (p5_r.kind != OP_SWEEP) &&
+        is_live(updated.valid, updated.stamp, p3_r.tick, i_cfg_forget);
     p6_change_nxt.sub = p5_verdict_r.sub;
     p6_change_nxt.way = p5_verdict_r.way;
     p6_change_nxt.slot = p5_verdict_r.slot;
@@ -425,19 +429,18 @@ module kf_ddt
     p6_change_nxt.shift = stash_pop || stash_remove || (stash_append && stash_full);
     p6_change_nxt.shift_from = stash_remove ? p5_verdict_r.slot : '0;
     p6_change_nxt.dest = p5_verdict_r.dest;
-    p6_change_nxt.entry = updated;
   end
 
   // RAM port, read in p1 and write in p8, which never meet because
   // operations issue on even cycles only
   always_comb begin
     for (int t = 0; t < SUBTABLES; t++) begin
-      ram_we_nxt[t] = init_active || (p7_r.valid && p7_r.enable[t]);
+      ram_we_nxt[t] = init_active || (p7_write_r.valid && (p7_write_r.ways[t] != '0));
       ram_en_nxt[t] = ram_we_nxt[t] || issue_op.valid;
       if (init_active) begin
         ram_addr_nxt[t] = init_row;
-      end else if (p7_r.valid && p7_r.enable[t]) begin
-        ram_addr_nxt[t] = p7_r.idx[t];
+      end else if (ram_we_nxt[t]) begin
+        ram_addr_nxt[t] = p7_write_r.row;
       end else begin
         ram_addr_nxt[t] = issue_op.idx[t];
       end
@@ -454,10 +457,10 @@ module kf_ddt
       p4_r.valid <= 1'b0;
       p5_r.valid <= 1'b0;
       p6_change_r.valid <= 1'b0;
-      p6_r.valid <= 1'b0;
-      p7_r.valid <= 1'b0;
-      p8_r.valid <= 1'b0;
-      p9_r.valid <= 1'b0;
+      p6_write_r.valid <= 1'b0;
+      p7_write_r.valid <= 1'b0;
+      p8_write_r.valid <= 1'b0;
+      p9_write_r.valid <= 1'b0;
       ram_en_r <= '0;
       ram_we_r <= '0;
       o_evt_overflow <= 1'b0;
@@ -468,10 +471,10 @@ module kf_ddt
       p4_r.valid <= p3_r.valid;
       p5_r.valid <= p4_r.valid;
       p6_change_r.valid <= p6_change_nxt.valid;
-      p6_r.valid <= p6_nxt.valid;
-      p7_r.valid <= p6_r.valid;
-      p8_r.valid <= p7_r.valid;
-      p9_r.valid <= p8_r.valid;
+      p6_write_r.valid <= p6_write_nxt.valid;
+      p7_write_r.valid <= p7_write_nxt.valid;
+      p8_write_r.valid <= p7_write_r.valid;
+      p9_write_r.valid <= p8_write_r.valid;
       ram_en_r <= ram_en_nxt;
       ram_we_r <= ram_we_nxt;
       o_evt_overflow <= overflow;
@@ -479,32 +482,32 @@ module kf_ddt
   end
 
   // Datapath registers need no reset, the valid bits guard them. The init
-  // sweep writes zero rows through p8_rows_r.
+  // sweep writes zero rows through the p8 change with every way set.
   always_ff @(posedge i_clk) begin
     p1_r.kind <= issue_op.kind;
+    p1_r.mode <= issue_op.mode;
     p1_r.sa <= issue_op.sa;
     p1_r.seq <= issue_op.seq;
     p1_r.link <= issue_op.link;
     p1_r.dest <= issue_op.dest;
     p1_r.tick <= issue_op.tick;
     p1_r.idx <= issue_op.idx;
-    {p2_r.kind, p2_r.sa, p2_r.seq, p2_r.link, p2_r.dest, p2_r.tick, p2_r.idx} <= {
-      p1_r.kind, p1_r.sa, p1_r.seq, p1_r.link, p1_r.dest, p1_r.tick, p1_r.idx
+    {p2_r.kind, p2_r.mode, p2_r.sa, p2_r.seq, p2_r.link, p2_r.dest, p2_r.tick, p2_r.idx} <= {
+      p1_r.kind, p1_r.mode, p1_r.sa, p1_r.seq, p1_r.link, p1_r.dest, p1_r.tick, p1_r.idx
     };
-    {p3_r.kind, p3_r.sa, p3_r.seq, p3_r.link, p3_r.dest, p3_r.tick, p3_r.idx} <= {
-      p2_r.kind, p2_r.sa, p2_r.seq, p2_r.link, p2_r.dest, p2_r.tick, p2_r.idx
+    {p3_r.kind, p3_r.mode, p3_r.sa, p3_r.seq, p3_r.link, p3_r.dest, p3_r.tick, p3_r.idx} <= {
+      p2_r.kind, p2_r.mode, p2_r.sa, p2_r.seq, p2_r.link, p2_r.dest, p2_r.tick, p2_r.idx
     };
-    {p4_r.kind, p4_r.sa, p4_r.seq, p4_r.link, p4_r.dest, p4_r.tick, p4_r.idx} <= {
-      p3_r.kind, p3_r.sa, p3_r.seq, p3_r.link, p3_r.dest, p3_r.tick, p3_r.idx
+    {p4_r.kind, p4_r.mode, p4_r.sa, p4_r.seq, p4_r.link, p4_r.dest, p4_r.tick, p4_r.idx} <= {
+      p3_r.kind, p3_r.mode, p3_r.sa, p3_r.seq, p3_r.link, p3_r.dest, p3_r.tick, p3_r.idx
     };
-    {p5_r.kind, p5_r.sa, p5_r.seq, p5_r.link, p5_r.dest, p5_r.tick, p5_r.idx} <= {
-      p4_r.kind, p4_r.sa, p4_r.seq, p4_r.link, p4_r.dest, p4_r.tick, p4_r.idx
+    {p5_r.kind, p5_r.mode, p5_r.sa, p5_r.seq, p5_r.link, p5_r.dest, p5_r.tick, p5_r.idx} <= {
+      p4_r.kind, p4_r.mode, p4_r.sa, p4_r.seq, p4_r.link, p4_r.dest, p4_r.tick, p4_r.idx
     };
     p3_rows_r <= ram_rdata;
     {p6_change_r.lookup, p6_change_r.keyed, p6_change_r.in_stash, p6_change_r.removed,
- p6_change_r.live_for_next,
-     p6_change_r.sub, p6_change_r.way, p6_change_r.slot, p6_change_r.shift,
-     p6_change_r.shift_from, p6_change_r.dest, p6_change_r.entry} <= {
+     p6_change_r.live_for_next, p6_change_r.sub, p6_change_r.way, p6_change_r.slot,
+     p6_change_r.shift, p6_change_r.shift_from, p6_change_r.dest} <= {
       p6_change_nxt.lookup,
       p6_change_nxt.keyed,
       p6_change_nxt.in_stash,
@@ -515,21 +518,20 @@ module kf_ddt
       p6_change_nxt.slot,
       p6_change_nxt.shift,
       p6_change_nxt.shift_from,
-      p6_change_nxt.dest,
-      p6_change_nxt.entry
+      p6_change_nxt.dest
     };
-    p6_r.enable <= p6_nxt.enable;
-    p6_r.idx <= p6_nxt.idx;
-    p6_rows_r <= p6_rows_nxt;
-    p7_r.enable <= p6_r.enable;
-    p7_r.idx <= p6_r.idx;
-    p7_rows_r <= p7_rows_nxt;
-    p8_r.enable <= p7_r.enable;
-    p8_r.idx <= p7_r.idx;
-    p8_rows_r <= init_active ? '0 : p7_rows_r;
-    p9_r.enable <= p8_r.enable;
-    p9_r.idx <= p8_r.idx;
-    p9_rows_r <= p8_rows_r;
+    {p6_write_r.row, p6_write_r.ways, p6_write_r.entry} <= {
+      p6_write_nxt.row, p6_write_nxt.ways, p6_write_nxt.entry
+    };
+    {p7_write_r.row, p7_write_r.ways, p7_write_r.entry} <= {
+      p7_write_nxt.row, p7_write_nxt.ways, p7_write_nxt.entry
+    };
+    p8_write_r.row <= p7_write_r.row;
+    p8_write_r.ways <= init_active ? '1 : p7_write_r.ways;
+    p8_write_r.entry <= init_active ? '0 : p7_write_r.entry;
+    {p9_write_r.row, p9_write_r.ways, p9_write_r.entry} <= {
+      p8_write_r.row, p8_write_r.ways, p8_write_r.entry
+    };
     ram_addr_r <= ram_addr_nxt;
   end
 
@@ -555,7 +557,12 @@ module kf_ddt
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_cmt_valid |-> ((i_cmt_kept & ~p6_change_r.dest) == '0));
   a_read_write_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(p1_r.valid && p8_r.valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(p1_r.valid && p8_write_r.valid));
+  a_entry_write_one_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (p6_write_r.valid && p6_change_r.keyed) |-> $onehot(
+      p6_write_r.ways
+  ));
   a_own_result_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_res_valid && o_res_own |-> (o_res_dest == '0) && !o_res_dup);

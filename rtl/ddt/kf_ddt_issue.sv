@@ -16,35 +16,37 @@ module kf_ddt_issue
     localparam int SUBTABLES = DDT_SUBTABLES,
     localparam int IDX_W     = (SETS > 1) ? $clog2(SETS) : 1
 ) (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
-    input  logic     [         23:0]            i_cfg_tick,
-    output logic                                o_tick,
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic      [         23:0]            i_cfg_tick,
+    output logic                                 o_tick,
     // init sweep
-    output logic                                o_init_active,
-    output logic     [    IDX_W-1:0]            o_init_row,
-    output logic                                o_init_done,
+    output logic                                 o_init_active,
+    output logic      [    IDX_W-1:0]            o_init_row,
+    output logic                                 o_init_done,
     // lookup
-    input  logic                                i_lkp_valid,
-    output logic                                o_lkp_ready,
-    input  mac_t                                i_lkp_sa,
-    input  seq_t                                i_lkp_seq,
-    input  logic                                i_lkp_link,
-    input  logic     [NUM_PORTS-1:0]            i_lkp_dest,
+    input  logic                                 i_lkp_valid,
+    output logic                                 o_lkp_ready,
+    input  red_mode_t                            i_lkp_mode,
+    input  mac_t                                 i_lkp_sa,
+    input  seq_t                                 i_lkp_seq,
+    input  logic                                 i_lkp_link,
+    input  logic      [NUM_PORTS-1:0]            i_lkp_dest,
     // own-frame post
-    input  logic                                i_own_valid,
-    output logic                                o_own_ready,
-    input  mac_t                                i_own_sa,
-    input  seq_t                                i_own_seq,
+    input  logic                                 i_own_valid,
+    output logic                                 o_own_ready,
+    input  mac_t                                 i_own_sa,
+    input  seq_t                                 i_own_seq,
     // operation issued in this cycle
-    output logic                                o_op_valid,
-    output op_kind_t                            o_op_kind,
-    output mac_t                                o_op_sa,
-    output seq_t                                o_op_seq,
-    output logic                                o_op_link,
-    output logic     [NUM_PORTS-1:0]            o_op_dest,
-    output stamp_t                              o_op_tick,
-    output logic     [SUBTABLES-1:0][IDX_W-1:0] o_op_idx
+    output logic                                 o_op_valid,
+    output op_kind_t                             o_op_kind,
+    output red_mode_t                            o_op_mode,
+    output mac_t                                 o_op_sa,
+    output seq_t                                 o_op_seq,
+    output logic                                 o_op_link,
+    output logic      [NUM_PORTS-1:0]            o_op_dest,
+    output stamp_t                               o_op_tick,
+    output logic      [SUBTABLES-1:0][IDX_W-1:0] o_op_idx
 );
 
   localparam int TICK_CNT_W = 24;
@@ -185,6 +187,7 @@ module kf_ddt_issue
   always_comb begin
     o_op_valid = take_lookup || take_own || take_sweep;
     o_op_kind = OP_SWEEP;
+    o_op_mode = MODE_OFF;
     o_op_sa = '0;
     o_op_seq = '0;
     o_op_link = 1'b0;
@@ -195,6 +198,7 @@ module kf_ddt_issue
     end
     if (take_lookup) begin
       o_op_kind = OP_LOOKUP;
+      o_op_mode = i_lkp_mode;
       o_op_sa   = i_lkp_sa;
       o_op_seq  = i_lkp_seq;
       o_op_link = i_lkp_link;
