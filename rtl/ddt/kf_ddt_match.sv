@@ -1,6 +1,7 @@
 // Compare and verdict stages of the duplicate discard table. The compare
-// stage (p3) lays the changes in p7 and p9 over the ways they cover, matches
-// every way and stash entry against the key and picks the entry that hit. The
+// stage (p3) takes the changes in p7 and p9 in place of the ways they cover,
+// matches every way and stash entry against the key and picks the entry that
+// hit. The
 // verdict stage (p4) applies the change of the operation one slot older,
 // which sits in p6 waiting for its commit, then picks the first hit, forms
 // the result, chooses where a miss is inserted and which ways a sweep clears.
@@ -120,24 +121,36 @@ module kf_ddt_match
   verdict_t p5_verdict_r;
   verdict_t p5_verdict_nxt;
 
-  // Compare stage (p3): lay the changes written after our read over the
-  // ways they cover, all of them from registers, and match every way and
-  // stash entry against the key. The operation one slot older is still
+  // Compare stage (p3): take the changes written after our read in place
+  // of the ways they cover, all of them from registers, and match every way
+  // and stash entry against the key. The two forwarded entries are compared
+  // once each and their results picked per way, which keeps the row-wide
+  // multiplexers out of the compare. The operation one slot older is still
   // forming its change, so it is applied in p4 instead.
 
-  ENTRY_T [SUBTABLES-1:0][WAYS-1:0] rows_fwd;
+  logic [FLAT-1:0] from_p7;
+  logic [FLAT-1:0] from_p9;
+  logic [FLAT-1:0] from_ram;
+  logic [FLAT-1:0] ram_live;
+  logic [FLAT-1:0] ram_match;
+  logic p7_live;
+  logic p7_match;
+  logic p9_live;
+  logic p9_match;
 
   always_comb begin
-    // younger change last
-    rows_fwd = i_p3_rows;
+    p7_live  = is_live(i_p7_entry.valid, i_p7_entry.stamp, i_p3_tick, i_cfg_forget);
+    p7_match = p7_live && (i_p7_entry.sa == i_p3_sa) && (i_p7_entry.seq == i_p3_seq);
+    p9_live  = is_live(i_p9_entry.valid, i_p9_entry.stamp, i_p3_tick, i_cfg_forget);
+    p9_match = p9_live && (i_p9_entry.sa == i_p3_sa) && (i_p9_entry.seq == i_p3_seq);
+
+    // younger change first
     for (int t = 0; t < SUBTABLES; t++) begin
       for (int w = 0; w < WAYS; w++) begin
-        if (i_p9_valid && i_p9_ways[t][w] && (i_p9_row == i_p3_idx[t])) begin
-          rows_fwd[t][w] = i_p9_entry;
-        end
-        if (i_p7_valid && i_p7_ways[t][w] && (i_p7_row == i_p3_idx[t])) begin
-          rows_fwd[t][w] = i_p7_entry;
-        end
+        from_p7[t*WAYS+w] = i_p7_valid && i_p7_ways[t][w] && (i_p7_row == i_p3_idx[t]);
+        from_p9[t*WAYS+w] = !from_p7[t*WAYS+w] && i_p9_valid && i_p9_ways[t][w] &&
+            (i_p9_row == i_p3_idx[t]);
+        from_ram[t*WAYS+w] = !from_p7[t*WAYS+w] && !from_p9[t*WAYS+w];
       end
     end
 
@@ -145,16 +158,35 @@ module kf_ddt_match
     p4_hit_entry_nxt = '0;
     for (int t = 0; t < SUBTABLES; t++) begin
       for (int w = 0; w < WAYS; w++) begin
-        p4_live_nxt[t*WAYS+w] =
-            is_live(rows_fwd[t][w].valid, rows_fwd[t][w].stamp, i_p3_tick, i_cfg_forget);
-        p4_expired_nxt[t*WAYS+w] = rows_fwd[t][w].valid && !p4_live_nxt[t*WAYS+w];
-        p4_match_nxt[t*WAYS+w] = p4_live_nxt[t*WAYS+w] && (rows_fwd[t][w].sa == i_p3_sa) &&
-            (rows_fwd[t][w].seq == i_p3_seq);
-        if (p4_match_nxt[t*WAYS+w]) begin
-          p4_hit_entry_nxt = p4_hit_entry_nxt | rows_fwd[t][w];
+        ram_live[t*WAYS+w] =
+            is_live(i_p3_rows[t][w].valid, i_p3_rows[t][w].stamp, i_p3_tick, i_cfg_forget);
+        ram_match[t*WAYS+w] = ram_live[t*WAYS+w] && (i_p3_rows[t][w].sa == i_p3_sa) &&
+            (i_p3_rows[t][w].seq == i_p3_seq);
+        if (from_p7[t*WAYS+w]) begin
+          p4_live_nxt[t*WAYS+w] = p7_live;
+          p4_match_nxt[t*WAYS+w] = p7_match;
+          p4_expired_nxt[t*WAYS+w] = i_p7_entry.valid && !p7_live;
+        end else if (from_p9[t*WAYS+w]) begin
+          p4_live_nxt[t*WAYS+w] = p9_live;
+          p4_match_nxt[t*WAYS+w] = p9_match;
+          p4_expired_nxt[t*WAYS+w] = i_p9_entry.valid && !p9_live;
+        end else begin
+          p4_live_nxt[t*WAYS+w] = ram_live[t*WAYS+w];
+          p4_match_nxt[t*WAYS+w] = ram_match[t*WAYS+w];
+          p4_expired_nxt[t*WAYS+w] = i_p3_rows[t][w].valid && !ram_live[t*WAYS+w];
+        end
+        if (from_ram[t*WAYS+w] && ram_match[t*WAYS+w]) begin
+          p4_hit_entry_nxt = p4_hit_entry_nxt | i_p3_rows[t][w];
         end
       end
     end
+    if (p7_match && (from_p7 != '0)) begin
+      p4_hit_entry_nxt = p4_hit_entry_nxt | i_p7_entry;
+    end
+    if (p9_match && (from_p9 != '0)) begin
+      p4_hit_entry_nxt = p4_hit_entry_nxt | i_p9_entry;
+    end
+
     for (int i = 0; i < STASH; i++) begin
       p4_stash_match_nxt[i] = (i < 32'(i_stash_count)) &&
           is_live(i_stash_entries[i].valid, i_stash_entries[i].stamp, i_p3_tick, i_cfg_forget) &&
