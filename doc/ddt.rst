@@ -509,15 +509,15 @@ model              scope
                    forwarding at most once per interlink, own frames removed,
                    no unexpected message, no deadlock.
 ``ddt_pipe.m``     The pipeline of this note cycle by cycle, with the slot
-                   rules, the forced sweep, forwarding from p7 and p9 into
-                   the compare and from p6 into the verdict, the stash and
-                   its two-step update, an own post and PRP removal. Every
-                   result is checked
-                   against a reference that applies operations in order. It
-                   also checks that no key has two live entries, that the
-                   stash stays packed and oldest first, that an overflow
-                   evicts the oldest entry, and that no RAM reads and writes
-                   in one cycle.
+                   rules, the forced sweep, one-entry changes forwarded per
+                   way from p7 and p9 into the compare and from p6 into the
+                   verdict, masked RAM writes, the sweep's cleared ways, the
+                   stash and its two-step update, an own post and PRP
+                   removal. Every result is checked against a reference that
+                   applies operations in order. It also checks that no key
+                   has two live entries, that the stash stays packed and
+                   oldest first, that an overflow evicts the oldest entry,
+                   and that no RAM reads and writes in one cycle.
 =================  =========================================================
 
 =================  ============================================  ==================
@@ -525,15 +525,17 @@ model              size run                                      result
 =================  ============================================  ==================
 ``ddt_msgs.m``     one frame in flight, 2 sequence numbers per   642,072 states,
                    source, F = 1 tick, 4 stamps                  no error
-``ddt_pipe.m``     2 sub-tables of one one-way set, 1 stash      10,541,431 states,
+``ddt_pipe.m``     1 sub-table of one two-way set, 1 stash       9,640,328 states,
                    entry, 4 keys, 3 lookups, 1 own post,         no error
                    3 ticks, F = 1 tick, 4 stamps
 =================  ============================================  ==================
 
 Both models were also run with a rule broken on purpose, and each failure was
-reported. Leaving the row of the operation in p6 out of the verdict in the
-pipe model gives a missed live entry. Removing HSR entries once both links have delivered, as in PRP, gives a
-duplicate at the edge in the message model.
+reported. In the pipe model, a sweep that leaves the change in p6 out of its
+verdict clears an entry inserted one slot earlier and gives a missed live
+entry, and a compare that leaves out the p7 change gives an own frame that
+is not removed. Removing HSR entries once both links have delivered, as in
+PRP, gives a duplicate at the edge in the message model.
 
 What the models leave out:
 
@@ -543,15 +545,20 @@ What the models leave out:
   all a later frame with the same key can meet. The sweep rate is modelled as
   a guard that holds the tick back until an expired entry is cleared, which
   stands for the configuration rule.
-* The pipe model reduces the sent mask to the edge ports, uses one way per
-  set, a one-entry stash and a one-entry post queue, and bounds each run to
-  three lookups, one post and three ticks. With one stash entry its stash
+* The pipe model reduces the sent mask to the edge ports, uses one
+  sub-table with one two-way set, a one-entry stash and a one-entry post
+  queue, and bounds each run to three lookups, one post and three ticks. All
+  keys share the one row, so two ways of one row are written by operations
+  one slot apart, but the insert choice between sub-tables and the set index
+  compare of the forwarding are not exercised. The mode is fixed for a run,
+  so a mode change between two lookups is not modelled. With one stash entry its stash
   order check is trivial, so stash order and overflow order are covered by
   the unit testbench instead. Larger sizes (a two-entry stash, four or five
-  lookups) ran past five minutes and were cut. Its verdict searches the
-  merged rows and the stash directly, where the RTL corrects the compare's
-  hit and live bits, so that correction is covered by the unit testbench and
-  the formal harness only.
+  lookups) ran past five minutes and were cut. Its compare and verdict lay
+  each change over the ways it covers and search the result, where the RTL
+  compares the two forwarded entries once and corrects the compare's bits in
+  the verdict, so that correction is covered by the unit testbench and the
+  formal harness only.
 
 The unit testbench (``dv/unit/ddt/tb_ddt.sv``) drives the full-size table
 against a reference model written from the rules above, with its own
@@ -577,9 +584,15 @@ The RTL's own concurrent assertions are left out of the proof
 (``SYNTHESIS`` is defined) because the prover reads only single-expression
 properties.
 
-The proof passes with ``abc bmc3`` to a depth of 20 cycles, which takes a
-few minutes. The first lookup slot after reset is cycle 4 and a copy's
+The proof passes with ``abc bmc3`` to a depth of 20 cycles, which takes
+under a minute. The first lookup slot after reset is cycle 4 and a copy's
 commit is counted seven cycles after it is accepted, so the depth covers
 every skew allowed by F = 4 with the first copy in either of the first two
 slots. The same harness fails at cycle 14 when the verdict leaves out the
 commit mask of the operation one slot older.
+
+With one tick per cycle the second copy always comes within two slots of
+the first, so the proof does not reach a sweep that clears an entry inserted
+one slot before it. It still passes when the sweep's verdict ignores the
+change in p6. The unit testbench fails on that fault (a second copy delivered
+after the sweep cleared the first copy's entry), and so does the pipe model.

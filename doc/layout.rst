@@ -389,6 +389,39 @@ of the rest, so the output budget of 3.75 ns is missed by 0.97 ns. Driving
 fix, and it is not made. The first form of its request flops had given
 -0.08 ns in the same report.
 
+The duplicate discard table was then changed to carry one entry, not whole
+rows, from its verdict to the RAM write, which changes one entry through the
+RAM write mask (see the duplicate discard design note). The cell count
+before the change is that of the synthesis step of the layout run above.
+After the change the synthesis step was run alone, with the command below
+from the repository root.
+
+.. code-block:: sh
+
+   make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/config.mk KF_UNIT=kf_ddt \
+     WORK_HOME=$PWD/build/flow_ddt NUM_CORES=2 synth
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``kf_ddt``
+     - Cells after synthesis
+     - Of which in the compare and verdict (``kf_ddt_match``)
+     - Of which in the stash (``kf_ddt_stash``)
+   * - Row writes (the layout run above)
+     - 65,680
+     - not recorded
+     - not recorded
+   * - One-entry writes
+     - 42,753
+     - 14,551
+     - 22,399
+
+The cell counts come from the flow's ``synth_stat.txt`` and include the 24
+SRAM macros. The unit has not been laid out since the change, so whether it
+now passes global route is not known. The 32-entry stash in flops is now
+more than half of the logic.
+
 Timing changes to the RTL
 -------------------------
 
