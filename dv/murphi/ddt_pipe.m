@@ -1,8 +1,8 @@
 -- Duplicate discard table, read-modify-write pipeline cycle by cycle
 
 const
-  SUBS: 2;             -- sub-tables, one set each, so every key collides
-  WAYS: 1;
+  SUBS: 1;             -- sub-tables, one set each, so every key collides
+  WAYS: 2;
   STASH: 1;
   KEYS: 4;
   F: 1;                -- forget time in ticks
@@ -37,6 +37,10 @@ type
   row_t: array [way_t] of entry_t;
   rows_t: array [sub_t] of row_t;
 
+  ways_t: array [sub_t] of array [way_t] of boolean;
+
+  -- rows are held from the read to the verdict only, and the entry to
+  -- update from the verdict to the update stage
   op_t: record
     valid: boolean;
     kind: kind_t;
@@ -51,16 +55,20 @@ type
     slot: slot_t;
     own: boolean;
     dest: boolean;
-    -- set when the entry is formed in S5
+    base: entry_t;
+    expired: ways_t;
+    -- set when the change is formed in S5
     removed: boolean;
     kslot: slot_t;
-    wen: array [sub_t] of boolean;
+    ways: ways_t;
+    entry: entry_t;
   end;
 
+  -- one change: an entry for the ways it covers, empty for a sweep
   write_t: record
     valid: boolean;
-    enable: array [sub_t] of boolean;
-    rows: rows_t;
+    ways: ways_t;
+    entry: entry_t;
   end;
 
   ref_t: record
@@ -137,8 +145,8 @@ begin
   r.valid := false;
 end;
 
--- update stage: the op in S5 forms its entry without the kept mask, gives
--- its row writes and changes the stash
+-- update stage: the op in S5 forms its change without the kept mask and
+-- changes the stash
 procedure form(var o: op_t; mode_prp: boolean;
                var next_stash: array [slot_t] of entry_t;
                var next_count: count_t);
@@ -151,13 +159,16 @@ begin
   endif;
   o.removed := false;
   for t: sub_t do
-    o.wen[t] := false;
+    for w: way_t do
+      o.ways[t][w] := false;
+    end;
   end;
+  undefine o.entry;
 
   if o.kind = SWEEP then
-    for t: sub_t do
-      o.wen[t] := true;
-    end;
+    o.ways := o.expired;
+    undefine o.expired;
+    clear_entry(o.entry);
     if stash_count > 0 & !live_at(stash[0], o.tick) then
       for i: slot_t do
         if i < STASH - 1 then
@@ -172,11 +183,7 @@ begin
 
   -- the entry after this operation
   if o.hit then
-    if o.loc = L_RAM then
-      e := o.rows[o.sub][o.way];
-    else
-      e := stash[o.slot];
-    endif;
+    e := o.base;
     if o.kind = OWN then
       e.own := true;
     else
@@ -198,6 +205,7 @@ begin
       e.arrived[1 - o.link] := false;
     endif;
   endif;
+  undefine o.base;
   remove := mode_prp & !e.own & e.arrived[0] & e.arrived[1];
   o.removed := remove;
   if remove then
@@ -205,8 +213,8 @@ begin
   endif;
 
   if o.loc = L_RAM then
-    o.wen[o.sub] := true;
-    o.rows[o.sub][o.way] := e;
+    o.ways[o.sub][o.way] := true;
+    o.entry := e;
   elsif o.hit then
     if remove then
       for i: slot_t do
@@ -247,7 +255,8 @@ begin
   endif;
 end;
 
--- commit stage: the kept mask of the op in S6 joins its row or stash entry
+-- commit stage: the kept mask of the op in S6 joins its entry, in its
+-- change or in the stash
 procedure merge(o: op_t; kept: boolean; var w: write_t;
                 var next_stash: array [slot_t] of entry_t);
 begin
@@ -255,22 +264,15 @@ begin
   if !o.valid then
     return;
   endif;
-  if o.kind = SWEEP then
-    w.valid := true;
-  else
-    w.valid := (o.loc = L_RAM);
-  endif;
-  if !w.valid then
-    undefine w.enable;
-    undefine w.rows;
-  else
-    w.enable := o.wen;
-    w.rows := o.rows;
+  w.valid := exists t: sub_t do exists v: way_t do o.ways[t][v] end end;
+  if w.valid then
+    w.ways := o.ways;
+    w.entry := o.entry;
   endif;
   if o.kind = LOOKUP then
     if o.loc = L_RAM then
-      if w.rows[o.sub][o.way].valid then
-        w.rows[o.sub][o.way].sent := w.rows[o.sub][o.way].sent | kept;
+      if w.entry.valid then
+        w.entry.sent := w.entry.sent | kept;
       endif;
     elsif !o.removed then
       next_stash[o.kslot].sent := next_stash[o.kslot].sent | kept;
@@ -278,24 +280,33 @@ begin
   endif;
 end;
 
--- compare stage: rows written after the read, from S9 and S7
+-- a change laid over the ways it covers
+procedure overlay(var o: op_t; w: write_t);
+begin
+  if !w.valid then
+    return;
+  endif;
+  for t: sub_t do
+    for v: way_t do
+      if w.ways[t][v] then
+        o.rows[t][v] := w.entry;
+      endif;
+    end;
+  end;
+end;
+
+-- compare stage: changes written after the read, from S9 and S7
 procedure forward(var o: op_t);
 begin
   if !o.valid then
     return;
   endif;
-  for t: sub_t do
-    if s9.valid & s9.enable[t] then
-      o.rows[t] := s9.rows[t];
-    endif;
-    if s7.valid & s7.enable[t] then
-      o.rows[t] := s7.rows[t];
-    endif;
-  end;
+  overlay(o, s9);
+  overlay(o, s7);
 end;
 
--- verdict stage: the rows of the op in S6, hit search, insert choice,
--- sweep cleaning
+-- verdict stage: the change of the op in S6, hit search, insert choice,
+-- ways the sweep clears, entry to update
 procedure verdict(var o: op_t; w6: write_t; view: array [slot_t] of entry_t;
                   view_count: count_t);
 var
@@ -307,20 +318,15 @@ begin
     return;
   endif;
 
-  for t: sub_t do
-    if w6.valid & w6.enable[t] then
-      o.rows[t] := w6.rows[t];
-    endif;
-  end;
+  overlay(o, w6);
 
   if o.kind = SWEEP then
     for t: sub_t do
       for w: way_t do
-        if o.rows[t][w].valid & !live_at(o.rows[t][w], o.tick) then
-          clear_entry(o.rows[t][w]);
-        endif;
+        o.expired[t][w] := o.rows[t][w].valid & !live_at(o.rows[t][w], o.tick);
       end;
     end;
+    undefine o.rows;
     return;
   endif;
 
@@ -354,12 +360,13 @@ begin
 
   if o.hit then
     if o.loc = L_RAM then
-      o.own := o.rows[o.sub][o.way].own;
-      o.dest := !o.own & !o.rows[o.sub][o.way].sent;
+      o.base := o.rows[o.sub][o.way];
     else
-      o.own := view[o.slot].own;
-      o.dest := !o.own & !view[o.slot].sent;
+      o.base := view[o.slot];
     endif;
+    o.own := o.base.own;
+    o.dest := !o.own & !o.base.sent;
+    undefine o.rows;
     return;
   endif;
 
@@ -390,6 +397,7 @@ begin
   if best = WAYS then
     o.loc := L_STASH;
   endif;
+  undefine o.rows;
 end;
 
 ruleset prp: boolean do
@@ -557,9 +565,11 @@ ruleset kept: boolean; tick_now: boolean do
     endif;
     if s8.valid then
       for t: sub_t do
-        if s8.enable[t] then
-          ram[t] := s8.rows[t];
-        endif;
+        for w: way_t do
+          if s8.ways[t][w] then
+            ram[t][w] := s8.entry;
+          endif;
+        end;
       end;
     endif;
 
