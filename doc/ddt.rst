@@ -253,9 +253,11 @@ The first two are forwarded into the compare from their change registers.
 For every sub-table *t* and way *w*, when a change covers way *w* of
 sub-table *t* and its row equals X's set index in *t*, the change's entry
 replaces the entry X read. Where both cover a way, the p7 change wins,
-because it was issued later. The operation four slots older wrote in c,
-before X read. The stash X compares against already holds every change of
-those operations.
+because it was issued later. The two forwarded entries are compared against
+X's key and tick once each, and their results are picked per way, which
+gives the same outcome without a multiplexer over whole rows. The operation
+four slots older wrote in c, before X read. The stash X compares against
+already holds every change of those operations.
 
 The compare produces, per way, whether the entry is valid, whether it is
 live at X's tick and whether it matches X's key, plus the same for every
