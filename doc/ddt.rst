@@ -194,7 +194,9 @@ field        width                   contents
 A lookup or own post that ends in a set covers exactly one way, the one it
 hit or filled, and its entry is the entry after the operation. A sweep covers
 the ways it found expired in each of the four rows, and its entry is all
-zeros. An operation that ends in the stash covers no way and writes nothing.
+zeros. An operation that ends in the stash covers no way and writes nothing,
+but its change still carries its entry, because the next operation with the
+same key takes that entry in its verdict.
 The change moves unchanged from p6 to p9, except that the commit mask is ORed
 into the sent bits of its entry in p6.
 

@@ -378,17 +378,21 @@ module kf_ddt
       updated.valid = 1'b0;
     end
 
-    // one entry, or the expired ways of a sweep
+    // One entry, or the expired ways of a sweep. A stash operation covers
+    // no way but still carries its entry, which the next operation with the
+    // same key takes in its verdict.
     p6_write_nxt = '0;
-    if (p5_r.valid && (p5_r.kind == OP_SWEEP)) begin
-      p6_write_nxt.valid = (p5_clear != '0);
+    if (p5_r.kind == OP_SWEEP) begin
+      p6_write_nxt.valid = p5_r.valid && (p5_clear != '0);
       p6_write_nxt.row   = p5_r.idx[0];
       p6_write_nxt.ways  = p5_clear;
-    end else if (p5_r.valid && !p5_verdict_r.in_stash) begin
-      p6_write_nxt.valid = 1'b1;
-      p6_write_nxt.row = p5_r.idx[p5_verdict_r.sub];
-      p6_write_nxt.ways[p5_verdict_r.sub][p5_verdict_r.way] = 1'b1;
+    end else begin
       p6_write_nxt.entry = updated;
+      if (p5_r.valid && !p5_verdict_r.in_stash) begin
+        p6_write_nxt.valid = 1'b1;
+        p6_write_nxt.row = p5_r.idx[p5_verdict_r.sub];
+        p6_write_nxt.ways[p5_verdict_r.sub][p5_verdict_r.way] = 1'b1;
+      end
     end
 
     // stash command
