@@ -413,9 +413,9 @@ from the repository root.
      - not recorded
      - not recorded
    * - One-entry writes
-     - 42,753
+     - 43,272
      - 14,551
-     - 22,399
+     - 22,968
 
 The cell counts come from the flow's ``synth_stat.txt`` and include the 24
 SRAM macros. The unit has not been laid out since the change, so whether it
