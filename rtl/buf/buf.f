@@ -1,5 +1,6 @@
 rtl/buf/kf_buf_rr.sv
 rtl/buf/kf_buf_age.sv
+rtl/buf/kf_buf_pick.sv
 rtl/buf/kf_buf_req.sv
 rtl/buf/kf_buf_arb.sv
 rtl/buf/kf_buf_free.sv

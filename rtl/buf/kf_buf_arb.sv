@@ -57,14 +57,8 @@ module kf_buf_arb
 
   // Read pick
   logic       [ NUM_PORTS-1:0]                 rd_cand;
-  logic       [ NUM_PORTS-1:0]                 rd_cand_lossless;
   logic                                        rd_any_lossless;
-  logic       [ NUM_PORTS-1:0]                 age_grant;
-  logic       [PORT_IDX_W-1:0]                 age_index;
   logic       [ NUM_PORTS-1:0][ NUM_PORTS-1:0] rd_ahead;
-  logic       [ NUM_PORTS-1:0]                 rr_grant;
-  logic       [PORT_IDX_W-1:0]                 rr_index;
-  logic                                        rr_go;
   logic       [ NUM_PORTS-1:0]                 rd_grant;
   logic       [PORT_IDX_W-1:0]                 rd_index;
   logic                                        rd_go;
@@ -135,38 +129,22 @@ module kf_buf_arb
         rd_cand = rd_cand & ~rd_in_bank[b];
       end
     end
-    rd_cand_lossless = rd_cand & rd_lossless;
-    rd_any_lossless  = |rd_cand_lossless;
   end
 
-  kf_buf_age #(
+  kf_buf_pick #(
       .NUM_REQ(NUM_PORTS)
-  ) u_rd_age (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_rd_valid),
-      .i_req  (rd_cand_lossless),
-      .o_grant(age_grant),
-      .o_index(age_index),
-      .o_ahead(rd_ahead)
+  ) u_rd_pick (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (i_rd_valid),
+      .i_cand    (rd_cand),
+      .i_lossless(rd_lossless),
+      .o_grant   (rd_grant),
+      .o_index   (rd_index),
+      .o_go      (rd_go),
+      .o_lossless(rd_any_lossless),
+      .o_ahead   (rd_ahead)
   );
-
-  kf_buf_rr #(
-      .WIDTH(NUM_PORTS)
-  ) u_rd_rr (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_req   (rd_cand & ~rd_lossless),
-      .i_first ('0),
-      .i_update(!rd_any_lossless),
-      .o_grant (rr_grant),
-      .o_index (rr_index),
-      .o_valid (rr_go)
-  );
-
-  assign rd_grant = rd_any_lossless ? age_grant : rr_grant;
-  assign rd_index = rd_any_lossless ? age_index : rr_index;
-  assign rd_go    = rd_any_lossless || rr_go;
 
   always_comb begin
     rd_sel     = i_rd_req[rd_index];
@@ -345,7 +323,7 @@ module kf_buf_arb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_any_lossless |-> rd_sel.lossless);
   a_lossless_read_oldest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_any_lossless |->
-                   ((rd_cand_lossless & rd_ahead[rd_index]) == '0));
+                   ((rd_cand & rd_lossless & rd_ahead[rd_index]) == '0));
   // The oldest lossless read left waiting is served in the next cycle
   a_lossless_read_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|next_lossless) |=>

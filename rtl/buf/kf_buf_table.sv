@@ -33,14 +33,8 @@ module kf_buf_table
   typedef logic [BANK_IDX_W-1:0] idx_t;
 
   // Read pick
-  logic  [  NUM_REQ-1:0]              rd_lossless;
   logic                               any_lossless;
-  logic  [  NUM_REQ-1:0]              age_grant;
-  logic  [REQ_IDX_W-1:0]              age_index;
   logic  [  NUM_REQ-1:0][NUM_REQ-1:0] rd_ahead;
-  logic  [  NUM_REQ-1:0]              rr_grant;
-  logic  [REQ_IDX_W-1:0]              rr_index;
-  logic                               rr_go;
   logic  [  NUM_REQ-1:0]              rd_grant;
   logic  [REQ_IDX_W-1:0]              rd_index;
   logic                               rd_go;
@@ -74,37 +68,20 @@ module kf_buf_table
   logic  [    WIDTH-1:0]              cap_r          [NUM_BANKS];
 
   // Lossless reads oldest first, best-effort reads round robin
-  assign rd_lossless  = i_rd_valid & i_rd_lossless;
-  assign any_lossless = |rd_lossless;
-
-  kf_buf_age #(
+  kf_buf_pick #(
       .NUM_REQ(NUM_REQ)
-  ) u_rd_age (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_rd_valid),
-      .i_req  (rd_lossless),
-      .o_grant(age_grant),
-      .o_index(age_index),
-      .o_ahead(rd_ahead)
+  ) u_rd_pick (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (i_rd_valid),
+      .i_cand    (i_rd_valid),
+      .i_lossless(i_rd_lossless),
+      .o_grant   (rd_grant),
+      .o_index   (rd_index),
+      .o_go      (rd_go),
+      .o_lossless(any_lossless),
+      .o_ahead   (rd_ahead)
   );
-
-  kf_buf_rr #(
-      .WIDTH(NUM_REQ)
-  ) u_rd_rr (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_req   (i_rd_valid & ~i_rd_lossless),
-      .i_first ('0),
-      .i_update(!any_lossless),
-      .o_grant (rr_grant),
-      .o_index (rr_index),
-      .o_valid (rr_go)
-  );
-
-  assign rd_grant = any_lossless ? age_grant : rr_grant;
-  assign rd_index = any_lossless ? age_index : rr_index;
-  assign rd_go    = any_lossless || rr_go;
 
   always_comb begin
     rd_cell   = i_rd_cell[rd_index];
@@ -191,7 +168,7 @@ module kf_buf_table
                    (|(rd_grant & i_rd_lossless)));
   a_lossless_oldest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) any_lossless |->
-                   ((rd_lossless & rd_ahead[rd_index]) == '0));
+                   ((i_rd_valid & i_rd_lossless & rd_ahead[rd_index]) == '0));
   a_grant_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       rd_grant

@@ -1,0 +1,83 @@
+// Read pick of the buffer manager arbiters
+//
+// Lossless candidates are picked oldest first by the age order of the request
+// flops, and the other candidates round robin only when no lossless one can be
+// picked. The round robin moves only on its own picks, so a lossless pick
+// leaves the best-effort turn where it was. The word arbiter and the tables
+// share this pick, which keeps their lossless order the same.
+module kf_buf_pick #(
+    parameter  int NUM_REQ = 4,
+    localparam int IDX_W   = (NUM_REQ > 1) ? $clog2(NUM_REQ) : 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Flopped requests, which set the age order, and those that may go now
+    input logic [NUM_REQ-1:0] i_valid,
+    input logic [NUM_REQ-1:0] i_cand,
+    input logic [NUM_REQ-1:0] i_lossless,
+
+    output logic [NUM_REQ-1:0]              o_grant,
+    output logic [  IDX_W-1:0]              o_index,
+    output logic                            o_go,
+    output logic                            o_lossless,
+    output logic [NUM_REQ-1:0][NUM_REQ-1:0] o_ahead
+);
+
+  logic [NUM_REQ-1:0] cand_lossless;
+  logic               any_lossless;
+  logic [NUM_REQ-1:0] age_grant;
+  logic [  IDX_W-1:0] age_index;
+  logic [NUM_REQ-1:0] rr_grant;
+  logic [  IDX_W-1:0] rr_index;
+  logic               rr_go;
+
+  assign cand_lossless = i_cand & i_lossless;
+  assign any_lossless  = |cand_lossless;
+
+  kf_buf_age #(
+      .NUM_REQ(NUM_REQ)
+  ) u_age (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .i_req  (cand_lossless),
+      .o_grant(age_grant),
+      .o_index(age_index),
+      .o_ahead(o_ahead)
+  );
+
+  kf_buf_rr #(
+      .WIDTH(NUM_REQ)
+  ) u_rr (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_req   (i_cand & ~i_lossless),
+      .i_first ('0),
+      .i_update(!any_lossless),
+      .o_grant (rr_grant),
+      .o_index (rr_index),
+      .o_valid (rr_go)
+  );
+
+  assign o_grant    = any_lossless ? age_grant : rr_grant;
+  assign o_index    = any_lossless ? age_index : rr_index;
+  assign o_go       = any_lossless || rr_go;
+  assign o_lossless = any_lossless;
+
+`ifndef SYNTHESIS
+  a_cand_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_cand & ~i_valid) == '0);
+  a_grant_cand :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      o_grant
+  ) && (o_go == (|o_grant)) && ((o_grant & ~i_cand) == '0));
+  a_lossless_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) any_lossless |->
+                   ((o_grant & i_lossless) != '0));
+  a_lossless_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) any_lossless |->
+                   ((cand_lossless & o_ahead[o_index]) == '0));
+`endif
+
+endmodule
