@@ -1067,6 +1067,37 @@ module tb_buf;
     end
   endtask
 
+  // Raise again every write of the writers and every read of the readers that
+  // is down, each with chance pct. A write goes to a random word of the port's
+  // own frame, a read to one of the frame of the port offset places above it
+  // among the first span ports, both in one of the frame's first cells.
+  task automatic keep_raised(input int ids[NUM_PORTS], input logic [NUM_PORTS-1:0] writers,
+                             input logic [NUM_PORTS-1:0] readers, input bit wr_lossless,
+                             input int span, input int offset, input int cells, input int pct);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (writers[p] && !wr_valid[p] && ((pct >= 100) || chance(pct))) begin
+        wr_valid[p] = 1'b1;
+        wr_req[p].cell_id = some_cell(ids[p], cells);
+        wr_req[p].word = WORD_IDX_W'(rnd_range(0, 3));
+        wr_req[p].lossless = wr_lossless;
+        wr_req[p].data = rnd_word();
+      end
+      if (readers[p] && !rd_valid[p] && ((pct >= 100) || chance(pct))) begin
+        rd_valid[p] = 1'b1;
+        rd_req[p].cell_id = some_cell(ids[(p+offset)%span], cells);
+        rd_req[p].word = WORD_IDX_W'(rnd_range(0, 3));
+        rd_req[p].lossless = 1'b0;
+      end
+    end
+  endtask
+
+  function automatic cell_t some_cell(input int id, input int cells);
+    if (cells > 1) begin
+      return fr_cells[id][rnd_range(0, cells-1)];
+    end
+    return fr_cells[id][0];
+  endfunction
+
   // Tests
 
   task automatic test_first_cycle_after_reset();
@@ -1300,7 +1331,9 @@ module tb_buf;
     int lossless_writes;
     int lossless_reads;
     int held_reads;
+    logic [NUM_PORTS-1:0] busy;
     last = NUM_PORTS - 1;
+    busy = NUM_PORTS'((1 << last) - 1);
     start_test("class_across_sides");
     for (int p = 0; p < NUM_PORTS; p++) begin
       make_frame(p, 1, 1, 1'b0, 1'b0, 1'b1, ids[p]);
@@ -1315,21 +1348,7 @@ module tb_buf;
     held_reads = 0;
     for (int i = 0; i < RUN; i++) begin
       begin_cycle();
-      for (int p = 0; p < last; p++) begin
-        if (!wr_valid[p]) begin
-          wr_valid[p] = 1'b1;
-          wr_req[p].cell_id = fr_cells[ids[p]][0];
-          wr_req[p].word = WORD_IDX_W'(rnd_range(0, 3));
-          wr_req[p].lossless = 1'b0;
-          wr_req[p].data = rnd_word();
-        end
-        if (!rd_valid[p]) begin
-          rd_valid[p] = 1'b1;
-          rd_req[p].cell_id = fr_cells[ids[(p+1)%last]][0];
-          rd_req[p].word = WORD_IDX_W'(rnd_range(0, 3));
-          rd_req[p].lossless = 1'b0;
-        end
-      end
+      keep_raised(ids, busy, busy, 1'b0, last, 1, 1, 100);
       if ((raised_at < 0) && (i == next_raise) && (i < RUN - 10)) begin
         raised_at = i;
         is_write  = !is_write;
@@ -1506,6 +1525,8 @@ module tb_buf;
     int run;
     int longest;
     int idle_cycles;
+    logic [NUM_PORTS-1:0] writers;
+    writers = NUM_PORTS'((1 << WRITERS) - 1);
     start_test("read_put_off");
     for (int p = 0; p < NUM_PORTS; p++) begin
       make_frame(p, 1, 1, p < WRITERS, 1'b0, 1'b1, ids[p]);
@@ -1514,21 +1535,7 @@ module tb_buf;
     idle(2);
     for (int i = 0; i < RUN; i++) begin
       begin_cycle();
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if ((p < WRITERS) && !wr_valid[p]) begin
-          wr_valid[p] = 1'b1;
-          wr_req[p].cell_id = fr_cells[ids[p]][0];
-          wr_req[p].word = WORD_IDX_W'(rnd_range(0, 3));
-          wr_req[p].lossless = 1'b1;
-          wr_req[p].data = rnd_word();
-        end
-        if ((p >= WRITERS) && !rd_valid[p]) begin
-          rd_valid[p] = 1'b1;
-          rd_req[p].cell_id = fr_cells[ids[p]][0];
-          rd_req[p].word = WORD_IDX_W'(rnd_range(0, 3));
-          rd_req[p].lossless = 1'b0;
-        end
-      end
+      keep_raised(ids, writers, ~writers, 1'b1, NUM_PORTS, 0, 1, 100);
       end_cycle();
       read_at[i]  = (acc_rd != '0);
       write_at[i] = (acc_wr != '0);
@@ -1609,21 +1616,7 @@ module tb_buf;
     pairs = 0;
     for (int i = 0; i < RUN; i++) begin
       begin_cycle();
-      for (int p = 0; p < 8; p++) begin
-        if (!wr_valid[p] && chance(70)) begin
-          wr_valid[p] = 1'b1;
-          wr_req[p].cell_id = fr_cells[ids[p]][rnd_range(0, 1)];
-          wr_req[p].word = WORD_IDX_W'(rnd_range(0, 3));
-          wr_req[p].lossless = 1'b0;
-          wr_req[p].data = rnd_word();
-        end
-        if (!rd_valid[p] && chance(70)) begin
-          rd_valid[p] = 1'b1;
-          rd_req[p].cell_id = fr_cells[ids[(p+1)%8]][rnd_range(0, 1)];
-          rd_req[p].word = WORD_IDX_W'(rnd_range(0, 3));
-          rd_req[p].lossless = 1'b0;
-        end
-      end
+      keep_raised(ids, NUM_PORTS'(8'hFF), NUM_PORTS'(8'hFF), 1'b0, 8, 1, 2, 70);
       if ((rd_raised < 0) && (i >= rd_next) && (i < RUN - 10)) begin
         rd_raised = i;
         rd_valid[9] = 1'b1;
@@ -1975,21 +1968,7 @@ module tb_buf;
     writes = 0;
     for (int i = 0; i < RUN; i++) begin
       begin_cycle();
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (!wr_valid[p]) begin
-          wr_valid[p] = 1'b1;
-          wr_req[p].cell_id = fr_cells[ids[p]][0];
-          wr_req[p].word = WORD_IDX_W'(rnd_range(0, 3));
-          wr_req[p].lossless = 1'b0;
-          wr_req[p].data = rnd_word();
-        end
-        if (!rd_valid[p]) begin
-          rd_valid[p] = 1'b1;
-          rd_req[p].cell_id = fr_cells[ids[(p+1)%NUM_PORTS]][0];
-          rd_req[p].word = WORD_IDX_W'(rnd_range(0, 3));
-          rd_req[p].lossless = 1'b0;
-        end
-      end
+      keep_raised(ids, '1, '1, 1'b0, NUM_PORTS, 1, 1, 100);
       end_cycle();
       read_at[i]  = (acc_rd != '0);
       write_at[i] = (acc_wr != '0);
