@@ -270,8 +270,9 @@ Lossless reads (``i_meta_rd_lossless``, ``i_link_rd_lossless`` and the
 class bit of the word read, valid with the request) of the metadata table,
 the link table and the banks are picked oldest first, by the cycle in which
 the request entered its flop. Requests that entered in one cycle go in port
-order, lowest first, which is the same order in all three arbiters. Best-effort reads are picked round
-robin, and only when no lossless read can be picked. One read serves every
+order, lowest first. The three arbiters use the same pick module
+(``kf_buf_pick``), so this order is the same in all of them. Best-effort
+reads are picked round robin, and only when no lossless read can be picked. One read serves every
 flopped read of the picked cell (or word) at once. Because a metadata read
 and a word read raised together enter their flops together, a port that wins
 the metadata read among lossless readers also comes ahead of the younger
