@@ -173,6 +173,30 @@ that. After each test the counters are shown to be back at zero through the
 ports: every queue passes a threshold of half a cell, every pool fills from
 empty to its exact size, and no pair pauses with ``XOFF`` at 0.
 
+The duplicate discard table writes only the way an operation changes, so the
+cases that a whole-row write used to cover have tests of their own. In
+``tb_ddt`` they are:
+
+* an insert into an expired way that the sweep is clearing, with keys looked
+  up again 256 ticks later, when an entry the sweep missed would alias as live
+* two operations on different ways of one row, in adjacent slots or up to
+  four apart, for every pair of insert, hit with a partial commit mask and
+  PRP removal
+* reset with an operation in each pipeline stage, the stash full and evicting
+  appends in flight
+* both copies of 30 keys that share one row, with the row and part of the
+  stash already filled
+* a full stash whose older half expires while appends arrive, from 3 slots
+  after to 12 slots before the expiring tick
+* lookups of PRP and HSR mode on the same keys, with ``i_lkp_mode`` driven to
+  the other mode between lookups.
+
+At the top level, ``test_ddt.py`` sends both copies of 90 keys that share
+their candidate sets, in the same cycle or up to three cycles apart, while
+their entries expire. It also resets the block inside a pair of copies on
+both interlinks, after which every key is new again, ``STASH_USED`` fills to
+the level that the insert policy gives and no overflow is counted.
+
 Coverage and cover points
 -------------------------
 

@@ -643,3 +643,300 @@ def test_lossless_passes_waiting_lookup(bench, mode):
     figure(f"ddt_lossless_beside_lookup_{mode}_max", worst, "cycles")
     figure(f"ddt_lossless_beside_lookup_{mode}_min", min(latencies, default=-1), "cycles")
     bench.finish()
+
+
+# Keys that share their four candidate sets
+
+TABLE_POLYS = (0x1021, 0x8005, 0x3D65, 0x8BB7)
+TABLE_SETS = 256
+SET_WAYS = 16
+STASH_ENTRIES = 32
+# Key bits 56 and 57 are the group and local bits of the SA; shared-set keys keep them
+SA_FLAG_BITS = (56, 57)
+
+
+def table_sets(key):
+    """Candidate set in each sub-table of the key {SA, seq}: CRC-16, key bit 63 first."""
+    sets = []
+    for poly in TABLE_POLYS:
+        value = key << 16
+        divisor = 1 << 16 | poly
+        for bit in range(79, 15, -1):
+            if value >> bit & 1:
+                value ^= divisor << (bit - 16)
+        sets.append(value & (TABLE_SETS - 1))
+    return tuple(sets)
+
+
+def _key_image(key):
+    image = 0
+    for index, value in enumerate(table_sets(key)):
+        image |= value << (8 * index)
+    for index, bit in enumerate(SA_FLAG_BITS):
+        image |= (key >> bit & 1) << (32 + index)
+    return image
+
+
+def shared_set_basis():
+    """Key differences that change neither the candidate sets nor the SA flag bits. The hashes
+    are linear, so this is the null space of the map solved over GF(2)."""
+    pivots = {}
+    basis = []
+    for bit in range(64):
+        image, comb = _key_image(1 << bit), 1 << bit
+        while image:
+            low = (image & -image).bit_length() - 1
+            if low not in pivots:
+                pivots[low] = (image, comb)
+                break
+            image ^= pivots[low][0]
+            comb ^= pivots[low][1]
+        if not image:
+            basis.append(comb)
+    return basis
+
+
+def shared_set_keys(base, count, rng):
+    """count distinct (SA, seq) keys, base first, all with the candidate sets of base."""
+    basis = shared_set_basis()
+    keys = [base]
+    while len(keys) < count:
+        key = base
+        for vector in basis:
+            if rng.getrandbits(1):
+                key ^= vector
+        if key not in keys:
+            keys.append(key)
+    assert all(table_sets(key) == table_sets(base) for key in keys)
+    return [(source_mac(key >> 16), key & 0xFFFF) for key in keys]
+
+
+def other_keys(avoid, count, rng, high=0x024B46000000):
+    """Keys of random unicast sources with no candidate set in common with the key avoid."""
+    sets = table_sets(avoid)
+    keys = []
+    while len(keys) < count:
+        key = (high | rng.getrandbits(24)) << 16 | rng.getrandbits(16)
+        if all(mine != theirs for mine, theirs in zip(table_sets(key), sets)):
+            keys.append((source_mac(key >> 16), key & 0xFFFF))
+    return keys
+
+
+def most_live(spans):
+    """Most entries alive at once, from (start, end) spans."""
+    edges = sorted([(start, 1) for start, _ in spans] + [(end, -1) for _, end in spans])
+    live = most = 0
+    for _, step in edges:
+        live += step
+        most = max(most, live)
+    return most
+
+
+def read_value(bench, mark):
+    return bench.log.apb[mark].data
+
+
+# Both copies of keys that share one row in every sub-table, a step apart, while entries expire
+# and the sweep clears them. Lone copies in PRP keep the row filled, so later keys reach the
+# stash. The plan keeps fewer keys alive than the sets and the stash hold.
+
+SHARED_STEPS = 90
+SHARED_STEP = 60
+SHARED_FORGET = 20
+
+
+@pytest.mark.parametrize("mode", MODES)
+def test_copies_shared_row(aging, mode):
+    bench = aging
+    tag = 0x790
+    setup(bench, mode, forget=SHARED_FORGET, settle_ticks=True)
+    rng = random.Random(791 if mode == "prp" else 792)
+    base = (0x024B46790000 | rng.getrandbits(16)) << 16 | rng.getrandbits(16)
+    keys = shared_set_keys(base, 2 * SHARED_STEPS, rng)
+    masks = [EDGE_MASK, 0x0F0] if mode == "prp" else [ALL_MASK, EDGE_MASK, 0x30F]
+    lifetime = (SHARED_FORGET + 2) * TICK
+
+    pairs = []
+    lones = []
+    intended = []
+    events = []
+    spans = []
+    for step in range(SHARED_STEPS):
+        start = step * SHARED_STEP
+        sa, seq = keys[step]
+        size = rng.randint(66, 80)
+        pair = Pair(step, mode, sa, seq, size, rng.choice(masks), tag)
+        first = rng.choice(INTERLINKS)
+        skew = step % 4
+        events.append((start, first, pair))
+        events.append((start + skew, INTERLINK_A + INTERLINK_B - first, pair))
+        pairs.append(pair)
+        intended.append(skew)
+        spans.append((start, start + (skew if mode == "prp" else lifetime)))
+        if mode == "prp":
+            sa, seq = keys[SHARED_STEPS + step]
+            lone = Pair(SHARED_STEPS + step, mode, sa, seq, size, EDGE_MASK, tag)
+            events.append((start + 30, rng.choice(INTERLINKS), lone))
+            lones.append(lone)
+            spans.append((start + 30, start + 30 + lifetime))
+    peak = most_live(spans)
+    assert SET_WAYS < peak < SET_WAYS + STASH_ENTRIES, f"plan keeps {peak} keys alive"
+
+    # The stash is read once the row has been full for a while
+    half = SHARED_STEPS // 2 * SHARED_STEP - 5
+    stash_mark = None
+    now = 0
+    for cycle, port, pair in sorted(events, key=lambda event: (event[0], event[1])):
+        if stash_mark is None and cycle >= half:
+            bench.wait(half - now)
+            now = half
+            bench.rd(rm.DDT_STATUS, check=False)
+            stash_mark = len(bench.apb) - 1
+        if cycle > now:
+            bench.wait(cycle - now)
+            now = cycle
+        pair.send(bench, port)
+    bench.sync()
+    bench.drain(1000)
+    model_dup, marks = read_all(bench)
+    bench.wait(lifetime + 4 * 2048)
+    bench.rd(rm.DDT_STATUS, check=False)
+    empty_mark = len(bench.apb) - 1
+    bench.run()
+
+    check_skews(bench, pairs, intended)
+    check_copies(bench, pairs + lones, tag)
+    check_drop_dup(bench, model_dup, marks, pairs)
+    check_egress_sets(bench)
+    overflow = read_value(bench, marks["overflow"])
+    stash = read_value(bench, stash_mark)
+    if overflow != 0:
+        bench.problems.append(f"DDT_OVERFLOW {overflow} with at most {peak} keys alive")
+    if stash == 0:
+        bench.problems.append("the shared row never reached the stash")
+    if read_value(bench, empty_mark) != 0:
+        bench.problems.append(f"STASH_USED {read_value(bench, empty_mark)} after every entry "
+                              f"expired")
+    figure(f"ddt_shared_row_peak_{mode}", peak, "keys")
+    figure(f"ddt_shared_row_stash_{mode}", stash, "entries")
+    finish(bench)
+
+
+# Reset while both interlinks carry redundant traffic. Before the reset keys that share one row
+# fill the sets and part of the stash. After it the table is empty: every key is new again, the
+# stash fills to the same level and no overflow is counted.
+
+RESET_FAMILY = 30
+RESET_OTHERS = 16
+RESET_TAIL = 12
+
+
+@pytest.mark.parametrize("beats", [2, 7, 13])
+@pytest.mark.parametrize("mode", MODES)
+def test_reset_redundant(aging, mode, beats):
+    bench = aging
+    tag, tag_after = 0x7A0, 0x7A8
+    rng = random.Random(0x7A0 + 16 * beats + (mode == "hsr"))
+    base = (0x024B467A0000 | rng.getrandbits(16)) << 16 | rng.getrandbits(16)
+    family = shared_set_keys(base, RESET_FAMILY, rng)
+    others = other_keys(base, RESET_OTHERS + RESET_TAIL, rng)
+    mask = EDGE_MASK if mode == "prp" else ALL_MASK
+
+    def configure():
+        bench.cfg(rm.RED_CTRL, MODE_VALUE[mode])
+        bench.cfg(rm.HOLDOFF, 0)
+        for port in INTERLINKS:
+            bench.pace(port, "full")
+
+    def load(number_base, payload):
+        """The family first, one copy each in PRP and both in HSR, then pairs of other keys.
+        Returns the pairs whose copies all went."""
+        sent = []
+        for index, (sa, seq) in enumerate(family):
+            pair = Pair(number_base + index, mode, sa, seq, 100, mask, payload)
+            pair.send(bench, INTERLINK_A)
+            if mode == "hsr":
+                pair.send(bench, INTERLINK_B)
+            bench.sync()
+            bench.wait(10)
+            sent.append(pair)
+        for index, (sa, seq) in enumerate(others[:RESET_OTHERS]):
+            pair = Pair(number_base + RESET_FAMILY + index, mode, sa, seq, 100, mask, payload)
+            pair.send(bench, INTERLINK_B)
+            pair.send(bench, INTERLINK_A)
+            bench.sync()
+            bench.wait(index % 4)
+            sent.append(pair)
+        return sent
+
+    configure()
+    bench.wait(400)
+    before = load(0, tag)
+    bench.sync()
+    bench.drain(300)
+    bench.rd(rm.DDT_STATUS, check=False)
+    before_mark = len(bench.apb) - 1
+
+    # pairs back to back on both interlinks, and the reset inside one of them
+    tail = []
+    for index, (sa, seq) in enumerate(others[RESET_OTHERS:]):
+        pair = Pair(0x100 + index, mode, sa, seq, 100, mask, tag)
+        pair.send(bench, INTERLINK_A)
+        pair.send(bench, INTERLINK_B)
+        tail.append(pair)
+    bench.wait(4 * 25)
+    bench.stim.beat(INTERLINK_A, beats)
+    bench.stim.reset(10)
+    bench.apb.append(("act", lambda model: model.reset(), None, None))
+    configure()
+    bench.wait(400)
+    bench.rd(rm.DDT_STATUS, check=False)
+    after_mark = len(bench.apb) - 1
+    bench.sync()
+    bench.drain(300)
+
+    after = load(0x200, tag_after)
+    bench.sync()
+    bench.drain(500)
+    bench.rd(rm.DDT_STATUS, check=False)
+    refill_mark = len(bench.apb) - 1
+    model_dup, marks = read_all(bench)
+    bench.rd(rm.IRQ_STATUS)
+    bench.stim.end()
+    log = sim.run(bench.stim, bench.name, seed=bench.seed)
+    bench.log = log
+
+    # Frames cut by the reset are discarded by the block, so the model never sees them
+    reset = log.resets[1]
+    cut = {(record.port, record.index) for record in log.txq
+           if record.first <= reset.last < record.last}
+    apply_frame = bench._apply_frame
+    bench._apply_frame = lambda frame: None if (frame.port, frame.index) in cut \
+        else apply_frame(frame)
+    bench.replay()
+
+    problems = list(bench.problems) + sim.check_aborts(log)
+    problems += sim.compare_egress(bench.model, log, (reset.last, 1 << 62))
+    counts = delivered(log, tag_after)
+    for pair in after:
+        for port in range(rm.NUM_PORTS):
+            want = expected_copies(pair, port)
+            if counts[port][pair.number] != want:
+                problems.append(f"key {pair.number - 0x200} after the reset: port {port} sent "
+                                f"{counts[port][pair.number]} copies, expected {want}")
+    stash_level = RESET_FAMILY - SET_WAYS
+    seen = {name: read_value(bench, mark) for name, mark in
+            (("before", before_mark), ("after", after_mark), ("refill", refill_mark))}
+    if seen != {"before": stash_level, "after": 0, "refill": stash_level}:
+        problems.append(f"STASH_USED {seen}, expected {stash_level}, 0, {stash_level}")
+    if read_value(bench, marks["overflow"]) != 0:
+        problems.append(f"DDT_OVERFLOW {read_value(bench, marks['overflow'])} after the reset")
+    bench.problems = []
+    late = [pair for pair in tail
+            if all((bench.last(frame) or 0) > reset.last for frame in pair.sent)]
+    check_drop_dup(bench, model_dup, marks, late + after[RESET_FAMILY:])
+    problems += bench.problems
+    if len(before) != RESET_FAMILY + RESET_OTHERS:
+        problems.append("load before the reset incomplete")
+    figure(f"ddt_reset_cut_frames_{mode}_{beats}", len(cut), "frames")
+    assert not problems, f"{bench.name}:\n" + "\n".join(problems[:40])

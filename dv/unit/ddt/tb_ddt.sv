@@ -33,6 +33,7 @@ module tb_ddt;
   logic init_done;
   logic lkp_valid;
   logic lkp_ready;
+  red_mode_t lkp_mode;
   mac_t lkp_sa;
   seq_t lkp_seq;
   logic lkp_link;
@@ -57,7 +58,7 @@ module tb_ddt;
   ) dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
-      .i_lkp_mode    (cfg_mode),
+      .i_lkp_mode    (lkp_mode),
       .i_cfg_tick    (cfg_tick),
       .i_cfg_forget  (cfg_forget),
       .o_tick        (tick),
@@ -262,13 +263,13 @@ module tb_ddt;
     end
   endfunction
 
-  function automatic void model_commit(input key_t key, input bit link, input longint now,
-                                       input port_mask_t kept);
+  function automatic void model_commit(input key_t key, input bit link, input red_mode_t mode,
+                                       input longint now, input port_mask_t kept);
     model_entry_t entry;
     if (model_live(key, now)) begin
       model[key].sent |= kept;
       model[key].arrived[link] = 1'b1;
-      if ((cfg_mode == MODE_PRP) && !model[key].own && (model[key].arrived == 2'b11)) begin
+      if ((mode == MODE_PRP) && !model[key].own && (model[key].arrived == 2'b11)) begin
         model_remove(key);
       end
     end else begin
@@ -333,6 +334,7 @@ module tb_ddt;
     mac_t sa;
     seq_t seq;
     bit link;
+    red_mode_t mode;
     port_mask_t dest;
     port_mask_t keep;
     longint earliest;
@@ -342,6 +344,7 @@ module tb_ddt;
     int tag;
     key_t key;
     bit link;
+    red_mode_t mode;
     port_mask_t dest;
     port_mask_t keep;
     longint tick;
@@ -371,15 +374,17 @@ module tb_ddt;
 
   post_t posts[$];
 
-  function automatic int lookup(input mac_t sa, input seq_t seq, input bit link,
-                                input port_mask_t dest, input port_mask_t keep = '1,
-                                input longint delay = 0);
+  // Lookup in the frame's own mode
+  function automatic int lookup_in(input red_mode_t mode, input mac_t sa, input seq_t seq,
+                                   input bit link, input port_mask_t dest,
+                                   input port_mask_t keep = '1, input longint delay = 0);
     request_t request;
     request = '{
         tag: next_tag,
         sa: sa,
         seq: seq,
         link: link,
+        mode: mode,
         dest: dest,
         keep: keep,
         earliest: cycle + delay
@@ -389,23 +394,52 @@ module tb_ddt;
     return request.tag;
   endfunction
 
+  function automatic int lookup(input mac_t sa, input seq_t seq, input bit link,
+                                input port_mask_t dest, input port_mask_t keep = '1,
+                                input longint delay = 0);
+    return lookup_in(cfg_mode, sa, seq, link, dest, keep, delay);
+  endfunction
+
+  function automatic int lookup_key(input red_mode_t mode, input key_t key, input bit link,
+                                    input port_mask_t dest, input port_mask_t keep = '1,
+                                    input longint delay = 0);
+    return lookup_in(mode, key[63:16], key[15:0], link, dest, keep, delay);
+  endfunction
+
   // what the frame pipeline asks for a copy from one interlink
-  function automatic port_mask_t ask(input bit link);
-    if (cfg_mode == MODE_HSR) begin
+  function automatic port_mask_t ask_in(input red_mode_t mode, input bit link);
+    if (mode == MODE_HSR) begin
       return EDGE | (link ? PORT_A : PORT_B);
     end
     return EDGE;
   endfunction
 
+  function automatic port_mask_t ask(input bit link);
+    return ask_in(cfg_mode, link);
+  endfunction
+
   // One cycle: outputs are sampled 1 ns after the edge and inputs for this
-  // cycle are driven at the same time.
+  // cycle are driven at the same time. The work is done in one process below
+  // and step only waits for it, because the simulator inlines a task at each
+  // of its calls and a scenario loop of inlined steps cannot be split for the
+  // C++ compiler.
+  int step_requests = 0;
+  int step_done = 0;
+  // the other mode between lookups, so that a mode sampled late shows
+  bit mode_between = 0;
+
   task automatic step();
+    @(posedge clk);
+    #1;
+    step_requests++;
+    wait (step_done == step_requests);
+  endtask
+
+  task automatic step_work();
     bit own;
     bit dup;
     port_mask_t allowed;
     flight_t op;
-    @(posedge clk);
-    #1;
     cycle++;
     if (cycle > WATCHDOG_CYCLES) begin
       $display("tb_ddt: watchdog after %0d cycles", cycle);
@@ -459,12 +493,13 @@ module tb_ddt;
             accepted: op.accepted,
             tick: op.tick
         };
-        model_commit(op.key, op.link, op.tick, res_dest & op.keep);
+        model_commit(op.key, op.link, op.mode, op.tick, res_dest & op.keep);
       end
     end
 
     // lookup handshake, driven only while ready
     lkp_valid = 0;
+    lkp_mode  = mode_between ? ((lkp_mode == MODE_PRP) ? MODE_HSR : MODE_PRP) : cfg_mode;
     if (requests.size() > 0 && lkp_ready && (cycle >= requests[0].earliest)) begin
       request_t request;
       request = requests.pop_front();
@@ -472,10 +507,11 @@ module tb_ddt;
       lkp_sa = request.sa;
       lkp_seq = request.seq;
       lkp_link = request.link;
+      lkp_mode = request.mode;
       lkp_dest = request.dest;
       flight.push_back('{tag: request.tag, key: make_key(request.sa, request.seq),
-                       link: request.link, dest: request.dest, keep: request.keep,
-                       tick: tb_tick, accepted: cycle});
+                       link: request.link, mode: request.mode, dest: request.dest,
+                       keep: request.keep, tick: tb_tick, accepted: cycle});
     end
 
     // own posts; the model takes them at the handshake
@@ -489,6 +525,11 @@ module tb_ddt;
       model_post(make_key(post.sa, post.seq), tb_tick);
     end
   endtask
+
+  always @(step_requests) begin
+    step_work();
+    step_done = step_requests;
+  end
 
   task automatic run(input int cycles);
     repeat (cycles) step();
@@ -568,6 +609,20 @@ module tb_ddt;
         (dut.p5_r.kind == 2'd0) && !dut.p5_verdict_r.in_stash &&
         (dut.p5_r.idx[dut.p5_verdict_r.sub] == dut.p3_r.idx[0])) begin
       sweep_meets++;
+    end
+  end
+
+  // Overflow pulses from the first reset edge on
+  bit reset_watch = 0;
+  bit reset_edge_seen = 0;
+  int reset_pulses = 0;
+
+  always @(posedge clk) begin
+    if (!reset_watch) begin
+      reset_edge_seen <= 0;
+    end else begin
+      if (reset_edge_seen && evt_overflow) reset_pulses++;
+      if (!rst_n) reset_edge_seen <= 1;
     end
   end
 
@@ -829,12 +884,14 @@ module tb_ddt;
 
   // Keys that share their candidate set in every sub-table
   key_t collide[$];
+  // keys that differ by a combination of these share all four sets
+  key_t nulls  [$];
 
-  function automatic void find_colliding(input key_t base, input int count);
+  function automatic void find_nulls();
     bit [31:0] pivot_vec[$];
     key_t pivot_comb[$];
     int pivot_bit[$];
-    key_t nulls[$];
+    nulls = {};
     for (int i = 0; i < 64; i++) begin
       bit [31:0] vec;
       key_t comb;
@@ -859,6 +916,10 @@ module tb_ddt;
         pivot_bit.push_back(low);
       end
     end
+  endfunction
+
+  function automatic void find_colliding(input key_t base, input int count);
+    if (nulls.size() == 0) find_nulls();
     collide = {};
     for (int m = 0; m < count; m++) begin
       key_t key;
@@ -868,6 +929,17 @@ module tb_ddt;
       end
       collide.push_back(key);
     end
+  endfunction
+
+  // a key with the candidate sets of base
+  function automatic key_t family_key(input key_t base, input int unsigned pick);
+    key_t key;
+    if (nulls.size() == 0) find_nulls();
+    key = base;
+    for (int b = 0; b < 32 && b < nulls.size(); b++) begin
+      if (pick[b]) key ^= nulls[b];
+    end
+    return key;
   endfunction
 
   task automatic test_stash();
@@ -1036,6 +1108,463 @@ module tb_ddt;
     check(outcome[tag].dest == EDGE && !outcome[tag].dup, "entry survived the reset");
   endtask
 
+  // Both copies of a key with the lookup modes mixed. A PRP lookup that
+  // completes both links removes the entry, an HSR lookup never does.
+  task automatic test_mode_mix();
+    red_mode_t modes[2];
+    configure(MODE_PRP, 16, 30);
+    modes = '{MODE_PRP, MODE_HSR};
+    for (int gap = 0; gap < 6; gap++) begin
+      int delay;
+      delay = (gap < 5) ? 2 * gap : 60;
+      for (int pattern = 0; pattern < 4; pattern++) begin
+        red_mode_t mode_a;
+        red_mode_t mode_b;
+        mac_t sa;
+        seq_t seq;
+        int tag_b;
+        int tag_c;
+        mode_a = modes[pattern[0]];
+        mode_b = modes[pattern[1]];
+        sa = remote_sa(300 + gap);
+        seq = seq_t'(16'h3000 + pattern);
+        void'(lookup_in(mode_a, sa, seq, LINK_A, ask_in(mode_a, LINK_A)));
+        tag_b = lookup_in(mode_b, sa, seq, LINK_B, ask_in(mode_b, LINK_B), '1, delay);
+        tag_c = lookup_in(mode_a, sa, seq, LINK_A, ask_in(mode_a, LINK_A), '1, delay + 40);
+        wait_idle();
+        check(outcome[tag_b].dup, $sformatf(
+              "modes %0d/%0d gap %0d: second copy not a duplicate", mode_a, mode_b, delay));
+        check(outcome[tag_c].dup == (mode_b == MODE_HSR), $sformatf(
+              "modes %0d/%0d gap %0d: third copy dup %0d", mode_a, mode_b, delay, outcome[tag_c].dup
+              ));
+      end
+    end
+
+    // random modes on a small key pool
+    for (int n = 0; n < 600; n++) begin
+      red_mode_t mode;
+      mac_t sa;
+      seq_t seq;
+      bit link;
+      port_mask_t keep;
+      int delay;
+      sa    = remote_sa(310 + rand_range(5));
+      seq   = seq_t'(rand_range(11));
+      link  = rand_range(1);
+      mode  = modes[rand_range(1)];
+      keep  = (rand_range(3) == 0) ? port_mask_t'(rand32()) : '1;
+      delay = (rand_range(3) == 0) ? rand_range(300) : rand_range(5);
+      void'(lookup_in(mode, sa, seq, link, ask_in(mode, link), keep, delay));
+      if (n % 24 == 23) wait_idle();
+    end
+    wait_idle();
+  endtask
+
+  // Two operations on different ways of one row, in adjacent slots or up to
+  // four slots apart.
+  // The fill leaves two ways free in one sub-table's set and the other three
+  // sets full, so both operations land in that row.
+  localparam int RACE_INSERT = 0;
+  localparam int RACE_HIT = 1;
+  localparam int RACE_REMOVE = 2;
+
+  int race_gaps[longint];
+
+  function automatic int race_op(input int kind, input key_t key, input longint delay);
+    red_mode_t mode;
+    case (kind)
+      RACE_INSERT: begin
+        mode = rand_range(1) ? MODE_HSR : MODE_PRP;
+        return lookup_key(mode, key, LINK_A, ask_in(mode, LINK_A), port_mask_t'(rand32()), delay);
+      end
+      RACE_HIT: begin
+        // partial keep, so a lost commit merge shows in the sent mask
+        return lookup_key(
+            MODE_HSR, key, LINK_B, ask_in(MODE_HSR, LINK_B), port_mask_t'(rand32()), delay
+        );
+      end
+      default: begin
+        return lookup_key(MODE_PRP, key, LINK_B, EDGE, '1, delay);
+      end
+    endcase
+  endfunction
+
+  task automatic test_row_race();
+    int iteration;
+    iteration = 0;
+    for (int sub = 0; sub < SUBTABLES; sub++) begin
+      for (int kind_first = 0; kind_first < 3; kind_first++) begin
+        for (int kind_second = 0; kind_second < 3; kind_second++) begin
+          for (int delay = 0; delay < 10; delay += 2) begin
+            key_t left[$];
+            key_t first_key;
+            key_t second_key;
+            int tag_first;
+            int tag_second;
+            longint gap;
+            reset_dut(3);
+            wait_init();
+            configure(MODE_PRP, 16, 30);
+            find_colliding(64'h5A00_0000_0000_0000 ^ (key_t'(iteration) << 24) ^ key_t'(rand32()),
+                           SUBTABLES * WAYS + 2);
+            iteration++;
+
+            // fill the four sets, then free two ways of one
+            for (int i = 0; i < SUBTABLES * WAYS; i++) begin
+              void'(lookup_key(MODE_PRP, collide[i], LINK_A, EDGE, port_mask_t'(rand32())));
+            end
+            wait_idle();
+            for (int i = 0; i < SUBTABLES * WAYS; i++) begin
+              if (in_set(collide[i], sub, tb_hash(sub, collide[i]), tb_tick))
+                left.push_back(collide[i]);
+            end
+            check(left.size() == WAYS && stash_used == 0, $sformatf(
+                  "row race setup: sub-table %0d holds %0d, stash %0d", sub, left.size(), stash_used
+                  ));
+            void'(lookup_key(MODE_PRP, left[0], LINK_B, EDGE));
+            void'(lookup_key(MODE_PRP, left[1], LINK_B, EDGE));
+            wait_idle();
+
+            // the race
+            first_key  = (kind_first == RACE_INSERT) ? collide[SUBTABLES*WAYS] : left[2];
+            second_key = (kind_second == RACE_INSERT) ? collide[SUBTABLES*WAYS+1] : left[3];
+            tag_first  = race_op(kind_first, first_key, 0);
+            tag_second = race_op(kind_second, second_key, delay);
+            wait_idle();
+            gap = outcome[tag_second].accepted - outcome[tag_first].accepted;
+            race_gaps[gap] = race_gaps.exists(gap) ? race_gaps[gap] + 1 : 1;
+            if (kind_first == RACE_INSERT) begin
+              check(in_set(first_key, sub, tb_hash(sub, first_key), tb_tick),
+                    "row race: first insert not in the row");
+            end
+            if (kind_second == RACE_INSERT) begin
+              check(in_set(second_key, sub, tb_hash(sub, second_key), tb_tick),
+                    "row race: second insert not in the row");
+            end
+
+            // every key once more, changing nothing but the arrived links
+            for (int i = 0; i < collide.size(); i++) begin
+              void'(lookup_key(MODE_HSR, collide[i], LINK_A, ask_in(MODE_HSR, LINK_A), '0));
+            end
+            wait_idle();
+            check_stash();
+          end
+        end
+      end
+    end
+    for (longint gap = 2; gap <= 6; gap += 2) begin
+      check(race_gaps.exists(gap), $sformatf("row race: no pair %0d cycles apart", gap));
+    end
+  endtask
+
+  // Fresh keys and their second copies in every slot while short-lived
+  // entries expire, so inserts keep landing on expired ways that the sweep
+  // is clearing. Keys come from a few families that share their candidate
+  // sets, which puts many expired entries in the rows inserts use. Some keys
+  // are looked up again 256 ticks later, when an entry the sweep missed
+  // would alias as live.
+  localparam int SWEEP_TICK = 9;
+  localparam int SWEEP_FORGET = 2;
+
+  task automatic test_sweep_insert(input int lookups);
+    key_t bases[$];
+    key_t pending_keys[$];
+    bit pending_links[$];
+    int watched_tags[$];
+    key_t watched_keys[$];
+    int probe_firsts[$];
+    int probe_tags[$];
+    int first_meets;
+    int issued;
+    int in_window;
+    // shortest tick the configuration rule allows for this forget time
+    configure(MODE_HSR, SWEEP_TICK, SWEEP_FORGET);
+    for (int i = 0; i < 16; i++) bases.push_back({rand32(), rand32()});
+    first_meets = sweep_meets;
+    issued = 0;
+    while (issued < lookups) begin
+      if (requests.size() < 2) begin
+        int choice;
+        bit probe;
+        red_mode_t mode;
+        mode   = rand_range(1) ? MODE_HSR : MODE_PRP;
+        choice = rand_range(99);
+        probe  = watched_tags.size() > 0 && outcome.exists(watched_tags[0]);
+        if (probe) probe = tb_tick - outcome[watched_tags[0]].tick >= 256;
+        if (probe) begin
+          key_t key;
+          key = watched_keys.pop_front();
+          probe_firsts.push_back(watched_tags.pop_front());
+          probe_tags.push_back(lookup_key(mode, key, LINK_A, ask_in(mode, LINK_A)));
+        end else if (choice < 50 || pending_keys.size() == 0) begin
+          key_t key;
+          bit   link;
+          int   tag;
+          key = family_key(bases[rand_range(15)], rand32());
+          link = rand_range(1);
+          tag = lookup_key(mode, key, link, ask_in(mode, link),
+                           rand_range(3) == 0 ? port_mask_t'(rand32()) : '1);
+          pending_keys.push_back(key);
+          pending_links.push_back(link);
+          if (issued % 8 == 0) begin
+            watched_tags.push_back(tag);
+            watched_keys.push_back(key);
+          end
+        end else begin
+          int pick;
+          pick = rand_range(pending_keys.size() > 3 ? 3 : pending_keys.size() - 1);
+          void'(lookup_key(
+              mode, pending_keys[pick], !pending_links[pick], ask_in(mode, !pending_links[pick])
+          ));
+          pending_keys.delete(pick);
+          pending_links.delete(pick);
+        end
+        issued++;
+      end
+      step();
+    end
+    wait_idle();
+
+    // An entry 256 ticks old is long expired, whatever its stamp reads
+    in_window = 0;
+    foreach (probe_tags[i]) begin
+      longint age;
+      age = outcome[probe_tags[i]].tick - outcome[probe_firsts[i]].tick;
+      if (age <= 256 + SWEEP_FORGET) in_window++;
+      check(!outcome[probe_tags[i]].dup && !outcome[probe_tags[i]].own, $sformatf(
+            "key %0d ticks old found again", age));
+    end
+    check(in_window > 0, "no probe in the aliasing window");
+    check(sweep_meets > first_meets, "no sweep met an insert in flight");
+    $display("tb_ddt: sweep and insert: %0d meetings, %0d of %0d probes in the aliasing window",
+             sweep_meets - first_meets, in_window, probe_tags.size());
+  endtask
+
+  // Reset with an operation in each pipeline stage, the stash full and
+  // appends on their way to evict. After init nothing seen before the reset
+  // may be found, the stash starts empty and no overflow is reported.
+  task automatic test_reset_stages();
+    for (int offset = 0; offset < 12; offset++) begin
+      key_t seen[$];
+      int marker;
+      int refill;
+      int first_after;
+      reset_dut(3);
+      wait_init();
+      configure(MODE_HSR, 16, 30);
+      find_colliding(64'h6B00_0000_0000_0000 ^ (key_t'(offset) << 28),
+                     SUBTABLES * WAYS + STASH + 4);
+
+      // fill the sets and the stash, with other keys and own posts between
+      foreach (collide[i]) begin
+        if (i < SUBTABLES * WAYS + STASH) begin
+          void'(lookup_key(rand_range(1) ? MODE_HSR : MODE_PRP, collide[i], LINK_A,
+                           ask_in(MODE_HSR, LINK_A)));
+        end
+        seen.push_back(collide[i]);
+      end
+      for (int i = 0; i < 16; i++) begin
+        key_t key;
+        key = {remote_sa(400 + i), seq_t'(offset)};
+        void'(lookup_key(MODE_HSR, key, i[0], ask_in(MODE_HSR, i[0])));
+        seen.push_back(key);
+      end
+      posts.push_back('{sa: 48'h02_00_00_00_00_20, seq: seq_t'(offset)});
+      seen.push_back({48'h02_00_00_00_00_20, seq_t'(offset)});
+      wait_idle();
+      check(stash_used == 6'(STASH), $sformatf("reset setup: stash holds %0d", stash_used));
+
+      // appends that evict, second copies, a post, and the reset behind them
+      marker =
+          lookup_key(MODE_HSR, collide[SUBTABLES*WAYS+STASH], LINK_A, ask_in(MODE_HSR, LINK_A));
+      for (int i = 1; i < 4; i++) begin
+        void'(lookup_key(MODE_PRP, collide[SUBTABLES*WAYS+STASH+i], LINK_B, EDGE));
+        void'(lookup_key(MODE_PRP, seen[SUBTABLES*WAYS+STASH+4+i], !i[0], EDGE));
+      end
+      posts.push_back('{sa: 48'h02_00_00_00_00_21, seq: seq_t'(offset)});
+      seen.push_back({48'h02_00_00_00_00_21, seq_t'(offset)});
+      while (!(flight.size() > 0 && flight[0].tag == marker)) step();
+      run(offset);
+      reset_watch = 1;
+      reset_dut(3);
+      while (!init_done) begin
+        check(stash_used == 0, $sformatf("stash holds %0d during init", stash_used));
+        step();
+        if (cycle > WATCHDOG_CYCLES) break;
+      end
+      wait_init();
+      check(stash_used == 0, "stash not empty after init");
+
+      // every key seen before is new; the first 40 colliding keys take the
+      // sets and 24 stash entries, which must be the only ones
+      refill = SUBTABLES * WAYS + 24;
+      first_after = next_tag;
+      foreach (seen[i]) begin
+        if (i >= refill && i < collide.size()) continue;
+        void'(lookup_key(MODE_HSR, seen[i], LINK_B, ask_in(MODE_HSR, LINK_B)));
+      end
+      wait_idle();
+      foreach (outcome[tag]) begin
+        if (tag >= first_after && (outcome[tag].dup || outcome[tag].own)) begin
+          check(0, $sformatf("reset at offset %0d: tag %0d found before the reset", offset, tag));
+        end
+      end
+      run(40);
+      check_stash();
+      check(int'(stash_used) == 24, $sformatf("stash holds %0d after the refill", stash_used));
+      check(reset_pulses == 0, $sformatf("%0d overflow pulses after the reset", reset_pulses));
+      reset_watch  = 0;
+      reset_pulses = 0;
+    end
+  endtask
+
+  // Both copies of many keys that share one row, the second copy in the
+  // next slot or a few slots behind, with other keys of the row between. Lone
+  // copies fill part of the row first, so later keys reach the stash.
+  task automatic test_copies_one_row(input int variant);
+    localparam int LONE = 14;
+    localparam int PAIRS = 30;
+    for (int round = 0; round < 12; round++) begin
+      int order[$];
+      int slot[$];
+      bit first_link[PAIRS];
+      int tag_of[PAIRS][2];
+      red_mode_t mode;
+      reset_dut(3);
+      wait_init();
+      mode = (variant == 0) ? MODE_PRP : MODE_HSR;
+      configure(mode, 16, 30);
+      find_colliding(
+          64'h7C00_0000_0000_0000 ^ (key_t'(variant * 16 + round) << 32) ^ key_t'(rand32()),
+          LONE + PAIRS);
+      for (int i = 0; i < LONE; i++) begin
+        bit link;
+        link = rand_range(1);
+        void'(lookup_key(mode, collide[PAIRS+i], link, ask_in(mode, link)));
+      end
+      wait_idle();
+
+      // second copies a few places behind their first copies
+      for (int i = 0; i < PAIRS; i++) begin
+        order.push_back(2 * i);
+        slot.push_back(4 * i);
+        order.push_back(2 * i + 1);
+        slot.push_back(4 * i + 1 + 2 * rand_range(6));
+        first_link[i] = rand_range(1);
+      end
+      for (int i = 1; i < order.size(); i++) begin
+        for (int j = i; j > 0 && slot[j-1] > slot[j]; j--) begin
+          int swap;
+          swap = slot[j];
+          slot[j] = slot[j-1];
+          slot[j-1] = swap;
+          swap = order[j];
+          order[j] = order[j-1];
+          order[j-1] = swap;
+        end
+      end
+      watch_sa = collide[0][63:16];
+      watch_seq = collide[0][15:0];
+      watch_enable = 1;
+      foreach (order[n]) begin
+        int pair;
+        bit copy;
+        bit link;
+        red_mode_t copy_mode;
+        pair = order[n] / 2;
+        copy = order[n][0];
+        link = first_link[pair] ^ copy;
+        copy_mode = (variant == 2) ? (rand_range(1) ? MODE_HSR : MODE_PRP) : mode;
+        tag_of[pair][copy] = lookup_key(copy_mode, collide[pair], link, ask_in(copy_mode, link));
+      end
+      wait_idle();
+      for (int i = 0; i < PAIRS; i++) begin
+        int edge_copies;
+        edge_copies = ((outcome[tag_of[i][0]].dest & EDGE) != 0) +
+            ((outcome[tag_of[i][1]].dest & EDGE) != 0);
+        check(edge_copies == 1, $sformatf("one row, key %0d: %0d copies to the edge", i, edge_copies
+              ));
+      end
+      check(watch_passed == 2'd1, "once checker count in one row");
+      watch_enable = 0;
+      check(model_overflows == 0, "one row setup overflowed the stash");
+      run(40);
+      check_stash();
+    end
+  endtask
+
+  // A full stash whose older half expires while appends arrive and the sweep
+  // pops expired heads. Appends before the expiring tick evict live heads and
+  // count, later ones drop expired heads silently. lead is how many slots
+  // before that tick the appends start.
+  localparam int STASH_TICK = 400;
+
+  task automatic wait_tick();
+    longint now;
+    now = tb_tick;
+    while (tb_tick == now) step();
+  endtask
+
+  // runs whose appends both evicted live heads and dropped expired ones
+  int stash_mixed = 0;
+
+  task automatic test_stash_sweep(input int lead, input red_mode_t mode);
+    localparam int FILL = SUBTABLES * WAYS;
+    localparam int APPENDS = 24;
+    longint first_tick;
+    longint expiring;
+    reset_dut(3);
+    wait_init();
+    configure(MODE_PRP, STASH_TICK, 2);
+    find_colliding(64'h3C00_0000_0000_0000 ^ (key_t'(lead + 64 * mode) << 36) ^ key_t'(rand32()),
+                   2 * FILL + STASH + APPENDS);
+
+    // sets and the older half of the stash in one tick
+    wait_tick();
+    first_tick = tb_tick;
+    for (int i = 0; i < FILL + STASH / 2; i++) begin
+      void'(lookup_key(MODE_PRP, collide[i], LINK_A, EDGE));
+    end
+    wait_idle();
+
+    // the younger half a tick later, then the sets refilled with young keys
+    wait_tick();
+    expiring = cycle + 2 * STASH_TICK;
+    for (int i = FILL + STASH / 2; i < FILL + STASH; i++) begin
+      void'(lookup_key(MODE_PRP, collide[i], LINK_A, EDGE));
+    end
+    for (int i = 0; i < FILL; i++) void'(lookup_key(MODE_PRP, collide[i], LINK_B, EDGE));
+    for (int i = FILL + STASH; i < 2 * FILL + STASH; i++) begin
+      void'(lookup_key(MODE_PRP, collide[i], LINK_A, EDGE));
+    end
+    wait_idle();
+    check(tb_tick == first_tick + 1, "stash setup ran past its tick");
+    check(stash_used == 6'(STASH) && model_stash_live(tb_tick) == STASH, $sformatf(
+          "stash setup: stash holds %0d, model %0d", stash_used, model_stash_live(tb_tick)));
+
+    // appends across the tick that expires the older half
+    for (int i = 2 * FILL + STASH; i < 2 * FILL + STASH + APPENDS; i++) begin
+      longint delay;
+      delay = (i == 2 * FILL + STASH) ? expiring - 2 * lead - cycle : 0;
+      void'(lookup_key(mode, collide[i], LINK_A, ask_in(mode, LINK_A), '1, delay));
+    end
+    wait_idle();
+    run(100);
+    check(tb_tick == first_tick + 3, "stash appends left their tick");
+    check_stash();
+    if (model_overflows > 0 && model_overflows < APPENDS) stash_mixed++;
+
+    // every stash and append key again
+    for (int i = FILL; i < collide.size(); i++) begin
+      if (i < FILL + STASH || i >= 2 * FILL + STASH) begin
+        void'(lookup_key(MODE_HSR, collide[i], LINK_A, ask_in(MODE_HSR, LINK_A), '0));
+      end
+    end
+    wait_idle();
+    run(100);
+    check_stash();
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1050,6 +1579,7 @@ module tb_ddt;
     lkp_sa = '0;
     lkp_seq = '0;
     lkp_link = 0;
+    lkp_mode = MODE_PRP;
     lkp_dest = '0;
     own_sa = '0;
     own_seq = '0;
@@ -1078,6 +1608,20 @@ module tb_ddt;
     reset_dut(3);
     wait_init();
     test_occupancy();
+
+    mode_between = 1;
+    reset_dut(3);
+    wait_init();
+    test_mode_mix();
+    test_sweep_insert(12000);
+    test_row_race();
+    test_reset_stages();
+    for (int variant = 0; variant < 3; variant++) test_copies_one_row(variant);
+    for (int lead = -3; lead <= 12; lead++) begin
+      test_stash_sweep(lead, MODE_PRP);
+      test_stash_sweep(lead, MODE_HSR);
+    end
+    check(stash_mixed > 0, "no stash run both evicted and dropped expired heads");
 
     check(sweep_meets > 0, "no sweep met a lookup write in flight");
     $display("tb_ddt: sweep met an in-flight lookup write %0d times", sweep_meets);

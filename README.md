@@ -217,3 +217,8 @@ column is the requirement.
 - The ten next-frame RAMs take 20 two-port macros (about 3.1 mm²), and the
   per-pair PFC counters about 35,000 cells, because any class can be made
   lossless.
+- `tb_ddt` fails its mode cases. The table takes `i_lkp_mode` in the result
+  cycle, five cycles after the lookup is accepted, instead of with the lookup,
+  so the PRP removal of a lookup follows the mode of a later lookup, or the
+  value between lookups. The testbench drives the other mode between lookups
+  from those cases on.
