@@ -1613,7 +1613,7 @@ module tb_ddt;
     reset_dut(3);
     wait_init();
     test_mode_mix();
-    test_sweep_insert(12000);
+    test_sweep_insert(40000);
     test_row_race();
     test_reset_stages();
     for (int variant = 0; variant < 3; variant++) test_copies_one_row(variant);
