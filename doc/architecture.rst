@@ -94,6 +94,57 @@ Path of a frame
    progress ends. The last release brings the count to zero and the free
    engine walks the chain back onto the free lists.
 
+Redundancy mode of a frame
+--------------------------
+
+Software may change ``RED_CTRL.MODE`` while frames are on their way, so no
+unit handles a frame with the live register. We take the mode once, with the
+first beat, and carry it with the frame.
+
+The ingress port registers the whole configuration beside each beat it
+accepts, in the beat register and again in the hold register when the beat
+has to wait. The parser therefore sees the mode of the cycle in which the
+start beat was accepted. It keeps that mode in the frame's slot and in a
+frame register, and looks only for the header of that mode: the HSR tag at
+the class point and the PRP trailer at ``tlast``. The mode leaves the port in
+the end-of-frame descriptor (``desc_t.mode``), and the frame pipeline writes
+it into the frame metadata (``meta_t.mode``) of every kept frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Where
+     - Field read
+     - Decides
+   * - ``kf_ing_parse``
+     - slot mode, frame register
+     - HSR tag and PRP trailer recognition
+   * - ``kf_eof_merge``
+     - ``desc_t.mode``
+     - whether an interlink frame looks up the table
+   * - ``kf_ddt``
+     - ``o_lkp_mode`` of ``kf_eof_pipe``, valid with the lookup
+     - removal of a PRP entry once both LANs have been seen
+   * - ``kf_eof_pipe``, result stage
+     - ``desc_t.mode``
+     - hold-off of an edge frame
+   * - ``kf_eof_pipe``, decision stage
+     - ``desc_t.mode``
+     - sequence number and own-frame post
+   * - ``kf_egr_plan``
+     - ``meta_t.mode``
+     - insert, pass or strip of the HSR tag or PRP trailer
+
+A ``RED_CTRL`` write lands at the end of the cycle in which ``pready`` is
+high, so ``cfg.red_mode`` changes one cycle later. For example, with
+``pready`` high in cycle 100, a start beat accepted in cycle 100 is handled in
+the old mode and one accepted in cycle 101 in the new mode, even if it then
+waits in the hold register. Only the hold-off timer and the sequence counter
+are shared between frames, and each frame applies its own mode to them.
+
+The metadata RAM takes its width from ``meta_t``, which the mode makes 40
+bits wide. Each bank still fits one 32-bit and one 16-bit two-port macro.
+
 Admission timing
 ----------------
 

@@ -179,15 +179,15 @@ package kf_tm_pkg;
   // Ingress cell request, charged by admission then served by the buffer manager
   typedef struct packed {
     class_t tclass;
-    logic lossless;
-    logic pausing;
-    logic bank;
-    logic first;
-    cell_t prev;
+    logic   lossless;
+    logic   pausing;
+    logic   bank;
+    logic   first;
+    cell_t  prev;
   } cell_req_t;
 
   typedef struct packed {
-    logic ok;
+    logic  ok;
     cell_t cell_id;
     pool_t pool;
   } cell_rsp_t;
@@ -196,8 +196,8 @@ package kf_tm_pkg;
   typedef struct packed {
     port_t port;
     pool_t pool;
-    logic bank;
-    logic first;
+    logic  bank;
+    logic  first;
     cell_t prev;
   } alloc_t;
 
@@ -231,6 +231,7 @@ package kf_tm_pkg;
     red_kind_t red;
     seq_t red_seq;
     mac_t sa;
+    red_mode_t mode;
   } desc_t;
 
   // Per-frame metadata, written once and read once per destination
@@ -243,6 +244,7 @@ package kf_tm_pkg;
     red_kind_t red;
     logic from_edge;
     seq_t seq;
+    red_mode_t mode;
   } meta_t;
 
   // Reference count store entry
@@ -262,16 +264,16 @@ package kf_tm_pkg;
   // Egress frame report, after the metadata read
   typedef struct packed {
     class_t tclass;
-    len_t len;
+    len_t   len;
     cells_t cells;
   } deq_info_t;
 
   // Statistics events of one cycle
   typedef struct packed {
-    logic valid;
-    port_t port;
-    len_t len;
-    drop_t drop;
+    logic   valid;
+    port_t  port;
+    len_t   len;
+    drop_t  drop;
     class_t tclass;
   } rx_evt_t;
 

@@ -24,7 +24,10 @@ module kf_egr_edit
     // Edited beats
     output logic      o_beat_valid,
     output egr_beat_t o_beat,
-    input  logic      i_beat_ready
+    input  logic      i_beat_ready,
+
+    // Last beat sent, words past the body still to pop
+    output logic o_draining
 );
 
   localparam int RESIDUE_BYTES = 2;
@@ -238,6 +241,7 @@ module kf_egr_edit
   end
 
   assign o_word_pop = pop;
+  assign o_draining = (state_r == EDIT_DRAIN);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

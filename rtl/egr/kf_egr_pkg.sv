@@ -28,7 +28,6 @@ package kf_egr_pkg;
 
   // Port settings taken with each frame from the queue
   typedef struct packed {
-    red_mode_t   red_mode;
     vlan_mode_t  vlan_mode;
     logic        pcp_remark;
     logic [11:0] def_vid;

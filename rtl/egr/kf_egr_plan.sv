@@ -33,15 +33,15 @@ module kf_egr_plan
   len_t lsdu;
   logic [WORD_OFFSET_W-1:0] shift;
 
-  // Redundancy edit
+  // Redundancy edit, in the mode the frame arrived in
   always_comb begin
-    red_on = (i_cfg.red_mode == MODE_PRP) || (i_cfg.red_mode == MODE_HSR);
+    red_on = (i_meta.mode == MODE_PRP) || (i_meta.mode == MODE_HSR);
     pass = !IS_EDGE && red_on && (i_meta.red != RED_NONE);
     strip_hsr = IS_EDGE && red_on && (i_meta.red == RED_HSR);
     strip_prp = IS_EDGE && red_on && (i_meta.red == RED_PRP);
-    insert_hsr = !IS_EDGE && (i_cfg.red_mode == MODE_HSR) && (i_meta.red == RED_NONE)
+    insert_hsr = !IS_EDGE && (i_meta.mode == MODE_HSR) && (i_meta.red == RED_NONE)
         && i_meta.from_edge;
-    insert_prp = !IS_EDGE && (i_cfg.red_mode == MODE_PRP) && (i_meta.red == RED_NONE)
+    insert_prp = !IS_EDGE && (i_meta.mode == MODE_PRP) && (i_meta.red == RED_NONE)
         && i_meta.from_edge;
   end
 

@@ -111,6 +111,8 @@ module kf_egr_port
   logic                         window_open;
   logic                         early_word;
   logic                         port_idle;
+  logic      [WORD_COUNT_W-1:0] rd_pending;
+  logic                         draining;
 
   // Reader
   kf_egr_read #(
@@ -143,6 +145,7 @@ module kf_egr_port
       .o_rd_req          (o_rd_req),
       .i_rd_rsp          (i_rd_rsp),
       .i_word_count      (word_count),
+      .o_rd_pending      (rd_pending),
       .o_rel_valid       (o_rel_valid),
       .i_rel_ready       (i_rel_ready),
       .o_rel_cell        (o_rel_cell),
@@ -212,7 +215,8 @@ module kf_egr_port
       .o_word_pop  (word_pop),
       .o_beat_valid(beat_valid),
       .o_beat      (beat),
-      .i_beat_ready(beat_ready)
+      .i_beat_ready(beat_ready),
+      .o_draining  (draining)
   );
 
   // AXI4-Stream master
@@ -273,7 +277,7 @@ module kf_egr_port
   a_send_bytes_planned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (send_bytes_r == '0) |-> (!(o_tvalid && !o_tuser) && (plan_empty
-      || ((plan_count == PLAN_COUNT_W'(1)) && (u_edit.state_r == u_edit.EDIT_DRAIN)))));
+      || ((plan_count == PLAN_COUNT_W'(1)) && draining))));
   a_window_below_min_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     window_open |-> (plan_count <= PLAN_COUNT_W'(1)));
@@ -284,7 +288,7 @@ module kf_egr_port
     !word_empty |-> (!plan_empty || ((word_count == WORD_COUNT_W'(1)) && early_word)));
   a_reads_for_plans :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    plan_empty |-> ((int'(word_count) + int'(u_read.tag_count)) <= int'(early_word)));
+    plan_empty |-> ((int'(word_count) + int'(rd_pending)) <= int'(early_word)));
 
   // The edit adds at most a tag and an HSR tag or a trailer and pads to 60
   a_plan_len :

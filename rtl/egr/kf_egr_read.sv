@@ -55,6 +55,7 @@ module kf_egr_read
     output rd_req_t                    o_rd_req,
     input  logic                       i_rd_rsp,
     input  logic    [WORD_COUNT_W-1:0] i_word_count,
+    output logic    [WORD_COUNT_W-1:0] o_rd_pending,
 
     // Release
     output logic  o_rel_valid,
@@ -238,7 +239,6 @@ module kf_egr_read
           pend_cell_nxt           = i_head_cell;
           pend_flush_nxt          = head_flush;
           pend_urgent_nxt         = head_urgent;
-          pend_cfg_nxt.red_mode   = i_cfg.red_mode;
           pend_cfg_nxt.vlan_mode  = i_cfg.port[PORT].vlan_mode;
           pend_cfg_nxt.pcp_remark = i_cfg.port[PORT].pcp_remark;
           pend_cfg_nxt.def_vid    = i_cfg.port[PORT].def_vid;
@@ -534,6 +534,7 @@ module kf_egr_read
   assign o_flush_valid = (pend_state_r == PEND_READY) && pend_flush_r && !flush_rel_valid_r;
   assign o_flush_len = pend_meta_r.len;
   assign o_early_word = (early_state_r == EARLY_DONE);
+  assign o_rd_pending = tag_count;
 
 `ifndef SYNTHESIS
   // Handshakes

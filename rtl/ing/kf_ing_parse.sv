@@ -3,9 +3,11 @@
 // We accept one AXI beat per cycle and give every frame that starts with RX_EN
 // set a slot, which holds what we learn about the frame until its descriptor
 // leaves. The first 24 bytes are kept so the frame can be classified at its
-// sixth beat, which is when the start-of-frame request goes to admission. Drop
-// causes are kept as separate flags and ranked only when the descriptor is
-// built, because they turn up in any order over the frame.
+// sixth beat, which is when the start-of-frame request goes to admission. The
+// redundancy mode is taken with the first beat and decides the header search
+// for the whole frame. Drop causes are kept as separate flags and ranked only
+// when the descriptor is built, because they turn up in any order over the
+// frame.
 module kf_ing_parse
   import kf_tm_pkg::*;
 #(
@@ -117,6 +119,7 @@ module kf_ing_parse
     red_kind_t  red;
     seq_t       red_seq;
     mac_t       sa;
+    red_mode_t  mode;
   } slot_t;
 
   function automatic drop_t drop_reason(input causes_t causes);
@@ -162,6 +165,8 @@ module kf_ing_parse
   logic                                                pause_en_nxt;
   prio_t                                               def_prio_r;
   prio_t                                               def_prio_nxt;
+  red_mode_t                                           mode_r;
+  red_mode_t                                           mode_nxt;
   logic       [          HDR_BEATS-1:0][BEAT_BITS-1:0] hdr_r;
   logic       [          HDR_BEATS-1:0][BEAT_BITS-1:0] hdr_nxt;
   logic       [          TAIL_BITS-1:0]                tail_r;
@@ -210,6 +215,7 @@ module kf_ing_parse
   logic                                                port_trust;
   logic                                                port_pause_en;
   prio_t                                               port_def_prio;
+  red_mode_t                                           frame_mode;
   prio_t                                               prio_now;
   class_t                                              tclass_now;
   logic                                                lossless_now;
@@ -250,19 +256,22 @@ module kf_ing_parse
     beat_idx = open ? '0 : beat_r;
   end
 
-  // Port settings are taken at the first beat. The limit is clamped to the
-  // 12-cell frame so a stray MAX_LEN can never ask for a thirteenth cell.
+  // Port settings and the mode are taken at the first beat. The limit is
+  // clamped to the 12-cell frame so a stray MAX_LEN can never ask for a
+  // thirteenth cell.
   always_comb begin
     dest_first = i_tdest & i_cfg.port[PORT].fwd_mask & ~(port_mask_t'(1) << PORT);
     limit = max_len_r;
     port_trust = trust_r;
     port_pause_en = pause_en_r;
     port_def_prio = def_prio_r;
+    frame_mode = mode_r;
     if (open) begin
       limit = (32'(i_cfg.max_len) > MAX_LEN_CEIL) ? len_t'(MAX_LEN_CEIL) : i_cfg.max_len;
       port_trust = i_cfg.port[PORT].trust;
       port_pause_en = i_cfg.port[PORT].pause_en;
       port_def_prio = i_cfg.port[PORT].def_prio;
+      frame_mode = i_cfg.red_mode;
     end
   end
 
@@ -295,7 +304,7 @@ module kf_ing_parse
     etype_outer = field16(hdr_bytes, ETYPE_POS);
     vlan_now = (etype_outer == ETYPE_VLAN);
     etype_next = vlan_now ? field16(hdr_bytes, VLAN_ETYPE_POS) : etype_outer;
-    hsr_now = (i_cfg.red_mode == MODE_HSR) && (etype_next == ETYPE_HSR);
+    hsr_now = (frame_mode == MODE_HSR) && (etype_next == ETYPE_HSR);
     if (vlan_now) begin
       hsr_seq = field16(hdr_bytes, HSR_SEQ_POS + VLAN_TAG_BYTES);
       etype_class = hsr_now ? field16(hdr_bytes, HSR_ETYPE_POS + VLAN_TAG_BYTES) : etype_next;
@@ -331,7 +340,7 @@ module kf_ing_parse
     prp_lsdu = {trailer[19:16], trailer[31:24]};
     prp_suffix = {trailer[39:32], trailer[47:40]};
     prp_vlan = class_point ? vlan_now : slot_r[cur_slot_r].vlan;
-    prp_match = (i_cfg.red_mode == MODE_PRP) && (prp_suffix == PRP_SUFFIX) &&
+    prp_match = (frame_mode == MODE_PRP) && (prp_suffix == PRP_SUFFIX) &&
         (CHECK_W'(prp_lsdu) + CHECK_W'(ETH_HDR_BYTES) + (prp_vlan ? CHECK_W'(VLAN_TAG_BYTES) : '0)
         == CHECK_W'(new_len));
   end
@@ -347,6 +356,7 @@ module kf_ing_parse
     trust_nxt    = trust_r;
     pause_en_nxt = pause_en_r;
     def_prio_nxt = def_prio_r;
+    mode_nxt     = mode_r;
     hdr_nxt      = hdr_r;
     tail_nxt     = tail_r;
 
@@ -365,6 +375,7 @@ module kf_ing_parse
       trust_nxt    = port_trust;
       pause_en_nxt = port_pause_en;
       def_prio_nxt = port_def_prio;
+      mode_nxt     = frame_mode;
       hdr_nxt      = hdr_view;
       tail_nxt     = tail_view[TAIL_BITS+BEAT_BITS-1:BEAT_BITS];
     end
@@ -396,6 +407,7 @@ module kf_ing_parse
       slot_nxt[alloc_r]               = '0;
       slot_nxt[alloc_r].dest          = dest_first;
       slot_nxt[alloc_r].causes.nodest = (dest_first == '0);
+      slot_nxt[alloc_r].mode          = i_cfg.red_mode;
     end
 
     // Frame beat
@@ -467,6 +479,7 @@ module kf_ing_parse
       trust_r     <= 1'b0;
       pause_en_r  <= 1'b0;
       def_prio_r  <= '0;
+      mode_r      <= MODE_OFF;
       tail_r      <= '0;
       sof_valid_r <= 1'b0;
       sof_req_r   <= '0;
@@ -486,6 +499,7 @@ module kf_ing_parse
       trust_r     <= trust_nxt;
       pause_en_r  <= pause_en_nxt;
       def_prio_r  <= def_prio_nxt;
+      mode_r      <= mode_nxt;
       tail_r      <= tail_nxt;
       sof_valid_r <= sof_valid_nxt;
       sof_req_r   <= sof_req_nxt;
@@ -535,6 +549,7 @@ module kf_ing_parse
     o_oldest_desc.red      = slot_r[oldest_r].red;
     o_oldest_desc.red_seq  = slot_r[oldest_r].red_seq;
     o_oldest_desc.sa       = slot_r[oldest_r].sa;
+    o_oldest_desc.mode     = slot_r[oldest_r].mode;
   end
 
 `ifndef SYNTHESIS
@@ -559,6 +574,16 @@ module kf_ing_parse
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         32'(slot_r[s].want) <= MAX_FRAME_CELLS);
   end
+
+  // A frame keeps the mode of its first beat, and only that mode's header
+  // is recognized
+  a_mode_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (beat_in && !open) |-> (frame_mode == slot_r[slot].mode));
+  a_header_of_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((o_oldest_desc.red != RED_HSR) || (o_oldest_desc.mode == MODE_HSR)) &&
+      ((o_oldest_desc.red != RED_PRP) || (o_oldest_desc.mode == MODE_PRP)));
 `endif
 
 endmodule

@@ -14,12 +14,11 @@ module kf_eof_merge
     parameter int NUM_PORTS = kf_tm_pkg::NUM_PORTS
     /* verilator lint_on VARHIDDEN */
 ) (
-    input logic      i_clk,
-    input logic      i_rst_n,
-    input red_mode_t i_mode,
-    input logic      i_fin_ready,
-    input logic      i_take_ready,
-    input logic      i_take_ready_lossless,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_fin_ready,
+    input logic i_take_ready,
+    input logic i_take_ready_lossless,
 
     // Ports whose lookup waits in the take register, and those it leaves
     input logic [NUM_PORTS-1:0] i_held,
@@ -78,12 +77,12 @@ module kf_eof_merge
     end
   endfunction
 
-  // Lookup need
+  // Lookup need, in the frame's own mode
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       lookup[p] = (p >= LINK_A) && (i_desc[p].drop == DROP_NONE) &&
-          (((i_desc[p].red == RED_HSR) && (i_mode == MODE_HSR)) ||
-           ((i_desc[p].red == RED_PRP) && (i_mode == MODE_PRP)));
+          (((i_desc[p].red == RED_HSR) && (i_desc[p].mode == MODE_HSR)) ||
+           ((i_desc[p].red == RED_PRP) && (i_desc[p].mode == MODE_PRP)));
       lossless[p] = i_desc[p].lossless;
     end
   end

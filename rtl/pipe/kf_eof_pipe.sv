@@ -9,7 +9,7 @@ module kf_eof_pipe
     input logic i_clk,
     input logic i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the redundancy mode and the hold-off are used here
+    // Only the hold-off is used here, every frame brings its own mode
     input cfg_t i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic i_tick,
@@ -22,6 +22,7 @@ module kf_eof_pipe
     // Duplicate discard table
     output logic       o_lkp_valid,
     input  logic       i_lkp_ready,
+    output red_mode_t  o_lkp_mode,
     output mac_t       o_lkp_sa,
     output seq_t       o_lkp_seq,
     output logic       o_lkp_link,
@@ -72,9 +73,8 @@ module kf_eof_pipe
 
   // Descriptor on its way to the table result
   typedef struct packed {
-    logic      lookup;
-    red_mode_t mode;
-    desc_t     desc;
+    logic  lookup;
+    desc_t desc;
   } stage_t;
 
   // Descriptor waiting for the admission answer
@@ -83,12 +83,10 @@ module kf_eof_pipe
     logic       eod;
     logic       dup;
     logic       own;
-    red_mode_t  mode;
     port_mask_t removed;
     desc_t      desc;
   } decide_t;
 
-  red_mode_t                    mode_r;
   logic                         pick_valid;
   logic                         pick_lookup;
   desc_t                        pick_desc;
@@ -122,6 +120,7 @@ module kf_eof_pipe
   stage_t                       result;
   logic       [           15:0] holdoff_left;
   logic                         holdoff_active;
+  logic                         held_off;
   port_mask_t                   keep;
   logic                         kept;
   logic                         to_link;
@@ -145,7 +144,6 @@ module kf_eof_pipe
   ) u_merge (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
-      .i_mode               (mode_r),
       .i_fin_ready          (i_fin_ready),
       .i_take_ready         (take_ready),
       .i_take_ready_lossless(take_ready_lossless),
@@ -174,7 +172,6 @@ module kf_eof_pipe
     take_nxt            = take_r;
     if (pick_valid) begin
       take_nxt.lookup = pick_lookup;
-      take_nxt.mode   = mode_r;
       take_nxt.desc   = pick_desc;
     end
 
@@ -188,6 +185,7 @@ module kf_eof_pipe
   // Table lookup
   always_comb begin
     o_lkp_valid = take_valid_r && take_r.lookup && i_lkp_ready;
+    o_lkp_mode  = take_r.desc.mode;
     o_lkp_sa    = take_r.desc.sa;
     o_lkp_seq   = take_r.desc.red_seq;
     o_lkp_link  = (take_r.desc.src == LINK_B_PORT);
@@ -206,14 +204,15 @@ module kf_eof_pipe
 
   // Hold-off after reset
   // A HOLDOFF write restarts the wait in the cycle the new value is seen. The
-  // frames see the hold-off state one cycle later, from a flop.
+  // frames see the hold-off state one cycle later, from a flop, and only a
+  // frame in PRP or HSR mode is held off.
   always_comb begin
     if (i_cfg.holdoff_load || !holdoff_started_r) begin
       holdoff_left = i_cfg.holdoff;
     end else begin
       holdoff_left = holdoff_count_r;
     end
-    holdoff_active    = (holdoff_left != '0) && (mode_r != MODE_OFF);
+    holdoff_active    = (holdoff_left != '0);
     holdoff_count_nxt = holdoff_left;
     if (i_tick && (holdoff_left != '0)) begin
       holdoff_count_nxt = holdoff_left - 1'b1;
@@ -225,8 +224,8 @@ module kf_eof_pipe
     result_valid       = stage_valid_r[RES_STAGE];
     result             = stage_r[RES_STAGE];
     decide_valid_nxt   = result_valid;
+    held_off           = holdoff_active_r && (result.desc.mode != MODE_OFF);
     decide_nxt.lookup  = result.lookup;
-    decide_nxt.mode    = result.mode;
     decide_nxt.dup     = 1'b0;
     decide_nxt.own     = 1'b0;
     decide_nxt.removed = '0;
@@ -245,7 +244,7 @@ module kf_eof_pipe
         end
       end
     end else if ((result.desc.drop == DROP_NONE) && (result.desc.src < LINK_A_PORT) &&
-                 holdoff_active_r) begin
+                 held_off) begin
       decide_nxt.removed   = result.desc.dest & LINK_MASK;
       decide_nxt.desc.dest = result.desc.dest & ~LINK_MASK;
       if (decide_nxt.desc.dest == '0) begin
@@ -265,9 +264,9 @@ module kf_eof_pipe
     to_link = ((keep & LINK_MASK) != '0);
     final_drop = (decide_r.eod && !kept) ? DROP_ADMIT : decide_r.desc.drop;
     edge_to_link  = to_link && (decide_r.desc.src < LINK_A_PORT) &&
-        ((decide_r.mode == MODE_PRP) || (decide_r.mode == MODE_HSR));
+        ((decide_r.desc.mode == MODE_PRP) || (decide_r.desc.mode == MODE_HSR));
     node_seq_source = (decide_r.desc.src < LINK_A_PORT) && (decide_r.desc.red == RED_NONE) &&
-        ((decide_r.mode == MODE_PRP) || (decide_r.mode == MODE_HSR));
+        ((decide_r.desc.mode == MODE_PRP) || (decide_r.desc.mode == MODE_HSR));
     takes_seq = node_seq_source && to_link;
     node_seq_nxt = node_seq_r + seq_t'(takes_seq);
     keep_count = '0;
@@ -284,7 +283,7 @@ module kf_eof_pipe
   always_comb begin
     o_cmt_valid  = decide_valid_r && decide_r.lookup;
     o_cmt_kept   = keep;
-    own_post_nxt = decide_valid_r && edge_to_link && (decide_r.mode == MODE_HSR);
+    own_post_nxt = decide_valid_r && edge_to_link && (decide_r.desc.mode == MODE_HSR);
     o_own_valid  = own_post_r;
     o_own_sa     = own_sa_r;
     o_own_seq    = own_seq_r;
@@ -309,6 +308,7 @@ module kf_eof_pipe
     o_meta_wr.red            = decide_r.desc.red;
     o_meta_wr.from_edge      = (decide_r.desc.src < LINK_A_PORT);
     o_meta_wr.seq            = node_seq_source ? node_seq_r : decide_r.desc.red_seq;
+    o_meta_wr.mode           = decide_r.desc.mode;
 
     o_fin_valid              = decide_valid_r && (decide_r.desc.cells != '0);
     o_fin_cell               = decide_r.desc.head;
@@ -353,7 +353,6 @@ module kf_eof_pipe
       holdoff_started_r <= 1'b0;
       holdoff_active_r  <= 1'b0;
       node_seq_r        <= '0;
-      mode_r            <= MODE_OFF;
       own_post_r        <= 1'b0;
       rx_evt_r          <= '0;
       dest_drop_r       <= '0;
@@ -365,7 +364,6 @@ module kf_eof_pipe
       holdoff_started_r <= 1'b1;
       holdoff_active_r  <= holdoff_active;
       node_seq_r        <= node_seq_nxt;
-      mode_r            <= i_cfg.red_mode;
       own_post_r        <= own_post_nxt || (own_post_r && !i_own_ready);
       rx_evt_r          <= rx_evt_nxt;
       dest_drop_r       <= dest_drop_nxt;
@@ -384,6 +382,11 @@ module kf_eof_pipe
   end
 
 `ifndef SYNTHESIS
+  // Only a frame in PRP or HSR mode looks up the table
+  a_lookup_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_lkp_valid |-> ((o_lkp_mode == MODE_PRP) || (o_lkp_mode == MODE_HSR)));
+
   a_result_timing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_res_valid == (result_valid && result.lookup));
