@@ -117,13 +117,14 @@ it into the frame metadata (``meta_t.mode``) of every kept frame.
      - Field read
      - Decides
    * - ``kf_ing_parse``
-     - slot mode, frame register
+     - ``cfg.red_mode`` staged with the start beat, then its own copy
      - HSR tag and PRP trailer recognition
    * - ``kf_eof_merge``
      - ``desc_t.mode``
      - whether an interlink frame looks up the table
    * - ``kf_ddt``
-     - ``o_lkp_mode`` of ``kf_eof_pipe``, valid with the lookup
+     - ``o_lkp_mode`` of ``kf_eof_pipe``, valid with the lookup and carried
+       with the operation to the table write
      - removal of a PRP entry once both LANs have been seen
    * - ``kf_eof_pipe``, result stage
      - ``desc_t.mode``
