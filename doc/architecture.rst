@@ -413,6 +413,12 @@ into a pipeline that takes one per cycle. The interlinks need at most 3
 million lookups a second and own-frame posts 1.5 million more, against 40
 million table operations a second.
 
+``kf_sched`` makes one pass of the round robin per cycle and only once the pick
+window is open, so the passes that only add quanta delay the take. The
+smallest quantum keeps them at two, which with the reads of ten ports taking
+in one cycle just fits before the MAC wants the next frame. The interface
+specification gives the count in Queues and scheduling.
+
 Lossless latency budget
 ~~~~~~~~~~~~~~~~~~~~~~~
 

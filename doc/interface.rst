@@ -443,6 +443,33 @@ When the egress port can take another frame:
    the pointer moves on. This repeats until a frame is served or no
    best-effort class is eligible.
 
+The round robin makes one full pass over the eight classes per cycle. A take
+that first needs n passes in which no class is served comes n cycles after the
+window opens, so every quantum must be at least ``QUANTUM_MIN`` (1,024 bytes)
+for the ports to keep line rate. We get that figure as follows.
+
+* The window opens in cycle t, the cycle after the MAC took a beat that left 5
+  to 8 bytes. A MAC at 1 Gb/s (0.64 cycles a byte time) that takes each beat as
+  its first byte goes on the wire wants the next frame's first beat at the
+  earliest 33 byte times after it took that one (the 4 bytes of that beat, the
+  5 or more left, 4 bytes of FCS and 20 byte times of preamble and gap). That
+  is 21.1 cycles, so the beat must be valid in cycle t + 20.
+* A frame taken in cycle t + n has its first beat valid in cycle t + n + 8 when
+  its reads wait for nothing. When all ten ports take in the same cycle, the
+  buffer manager answers their metadata and word reads one a cycle, and the
+  last port's first beat comes up to 10 cycles later, in t + n + 18. So n may
+  be at most 2.
+* The longest stored frame is 1,536 bytes (``MAX_LEN`` at its ceiling). A class
+  served with D = 1 and such a frame is left at D = -1,535 and needs
+  ceil(1,536 / Q) passes before it is served again, which is 2 or less for
+  Q >= 768. The smallest power of two above that is 1,024. The editor's growth
+  does not count, because D is charged with the stored length.
+
+For example, with Q = 512 a class served with a 1,533-byte frame can need
+three passes, and when all ten ports take such frames in the same cycle the
+last one can be one cycle late for the MAC. At Q = 1,024 the same case has no
+cycle to spare, and at the reset value of 1,536 it has one.
+
 A disabled egress port (``TX_EN`` clear in the cycle before a frame is taken)
 still takes frames from its queues in this order and releases them without
 sending them, counting each in ``TX_FLUSH``. This is how software flushes a
@@ -967,7 +994,7 @@ Port p (0 to 9) has its registers at 0x400 + 0x40 * p.
      - 15:0
      - 1536
      - Round-robin quantum of class 0 in bytes. A write that leaves any field
-       of these registers below 256 (``QUANTUM_MIN``) is refused
+       of these registers below 1,024 (``QUANTUM_MIN``) is refused
    * - 0x14
      - QUANTUM01
      - RW

@@ -3,7 +3,7 @@
 // best-effort classes share what is left by deficit weighted round robin with
 // byte quanta. The pointer makes at most one full turn per cycle: it stops at
 // the first class it would serve and applies the steps of every class it
-// passes, so a pick costs one cycle, or two when the turn must add quanta.
+// passes, so a pick costs one cycle plus one per turn that only adds quanta.
 // A pick waits until the length of the previous frame has come back, so the
 // deficits are current.
 module kf_sched

@@ -49,13 +49,19 @@ module kf_regs_port
   localparam logic [3:0] RED_ID_RESET = (PORT == NUM_PORTS - 2) ? 4'hA :
       (PORT == NUM_PORTS - 1) ? 4'hB : 4'h0;
 
-  port_cfg_t        cfg_r;
-  port_cfg_t        cfg_nxt;
-  logic      [31:0] current;
-  logic      [31:0] byte_mask;
-  logic             pause_merged;
-  logic      [ 1:0] vlan_merged;
-  logic      [ 3:0] quantum_zero;
+  // Below this quantum the round robin can need more than two turns after a
+  // 1,536-byte frame, and a port falls behind the line when all ten ports
+  // take a frame in the same cycle.
+  localparam logic [15:0] QUANTUM_MIN = 16'd1024;
+
+  port_cfg_t                         cfg_r;
+  port_cfg_t                         cfg_nxt;
+  logic      [           31:0]       current;
+  logic      [           31:0]       byte_mask;
+  logic                              pause_merged;
+  logic      [            1:0]       vlan_merged;
+  logic      [            3:0]       quantum_low;
+  logic      [NUM_CLASSES-1:0][15:0] quantum_merged;
 
   function automatic port_cfg_t reset_value();
     reset_value           = '0;
@@ -112,25 +118,27 @@ module kf_regs_port
   end
 
   // Refused values. Interlinks never pause, VLAN mode 3 is undefined, and a
-  // zero quantum would stall the round robin. Every check merges the write
-  // data into its own register, so only the final select waits for the
+  // quantum below QUANTUM_MIN would cost line rate. Every check merges the
+  // write data into its own register, so only the final select waits for the
   // offset decode.
   always_comb begin
     pause_merged = i_strb[0] ? i_wdata[3] : cfg_r.pause_en;
     vlan_merged  = i_strb[0] ? i_wdata[5:4] : cfg_r.vlan_mode;
     for (int q = 0; q < NUM_CLASSES / 2; q++) begin
-      quantum_zero[q] =
-          (((cfg_r.quantum[2*q] & ~byte_mask[15:0]) | (i_wdata[15:0] & byte_mask[15:0])) == '0) ||
-          (((cfg_r.quantum[2*q+1] & ~byte_mask[31:16]) | (i_wdata[31:16] & byte_mask[31:16])) == '0);
+      quantum_merged[2*q] = (cfg_r.quantum[2*q] & ~byte_mask[15:0]) |
+          (i_wdata[15:0] & byte_mask[15:0]);
+      quantum_merged[2*q+1] = (cfg_r.quantum[2*q+1] & ~byte_mask[31:16]) |
+          (i_wdata[31:16] & byte_mask[31:16]);
+      quantum_low[q] = (quantum_merged[2*q] < QUANTUM_MIN) || (quantum_merged[2*q+1] < QUANTUM_MIN);
     end
 
     o_refuse = 1'b0;
     case (i_offset)
       OFFSET_CTRL: o_refuse = (pause_merged && (PORT >= NUM_EDGE)) || (vlan_merged == 2'd3);
-      OFFSET_QUANTUM01: o_refuse = quantum_zero[0];
-      OFFSET_QUANTUM23: o_refuse = quantum_zero[1];
-      OFFSET_QUANTUM45: o_refuse = quantum_zero[2];
-      OFFSET_QUANTUM67: o_refuse = quantum_zero[3];
+      OFFSET_QUANTUM01: o_refuse = quantum_low[0];
+      OFFSET_QUANTUM23: o_refuse = quantum_low[1];
+      OFFSET_QUANTUM45: o_refuse = quantum_low[2];
+      OFFSET_QUANTUM67: o_refuse = quantum_low[3];
       default: ;
     endcase
   end
@@ -183,7 +191,7 @@ module kf_regs_port
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_quantum_check
     a_quantum_legal :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) cfg_r.quantum[c] != '0);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) cfg_r.quantum[c] >= QUANTUM_MIN);
   end
 
   a_vlan_mode_legal :
