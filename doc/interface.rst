@@ -456,9 +456,9 @@ for the ports to keep line rate. We get that figure as follows.
   is 21.1 cycles, so the beat must be valid in cycle t + 20.
 * A frame taken in cycle t + n has its first beat valid in cycle t + n + 8 when
   its reads wait for nothing. When all ten ports take in the same cycle, the
-  buffer manager answers their metadata and word reads one a cycle, and the
-  last port's first beat comes up to 10 cycles later, in t + n + 18. So n may
-  be at most 2.
+  buffer manager answers their word reads one a cycle, so the last port's
+  first beat is valid 10 cycles later, in t + n + 18, or later still when
+  writes hold the bank it reads. So n may be at most 2.
 * The longest stored frame is 1,536 bytes (``MAX_LEN`` at its ceiling). A class
   served with D = 1 and such a frame is left at D = -1,535 and needs
   ceil(1,536 / Q) passes before it is served again, which is 2 or less for
