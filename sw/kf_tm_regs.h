@@ -246,7 +246,7 @@
 #define KF_PFC_MAP_HI_MAP_MASK               0xFFFFFFFFu
 #define KF_PFC_MAP_HI_MAP_RESET              0x80402010u
 
-/* Quanta below 1024 bytes (QUANTUM_MIN) in any field are refused with pslverr */
+/* A write that leaves any quantum below 1024 (QUANTUM_MIN) gets pslverr and changes nothing */
 #define KF_QUANTUM01(p)                      (KF_PORT_BASE(p) + 0x14u)
 #define KF_QUANTUM01_Q0_SHIFT                0
 #define KF_QUANTUM01_Q0_WIDTH                16
