@@ -28,6 +28,7 @@ class Stored:
     cells: list = field(default_factory=list)
     refs: int = 0
     seq: int | None = None
+    mode: int = rm.MODE_OFF
 
 
 @dataclass
@@ -253,8 +254,8 @@ class TmModel:
         self.irq_status |= rm.IRQ_DROP
         self.outcomes.append(outcome)
 
-    def classify(self, port, data):
-        info = parse(data, self.mode())
+    def classify(self, port, data, mode=None):
+        info = parse(data, self.mode() if mode is None else mode)
         ctrl = self.port_reg(port, rm.PORT_CTRL)
         if ctrl & rm.TRUST and info.tagged:
             prio = info.pcp
@@ -268,8 +269,12 @@ class TmModel:
         cls = self.class_of(prio)
         return info, prio, cls
 
-    def rx_frame(self, port, data, dest, error=False, framing=False, cut=False, rx_bytes=None):
+    def rx_frame(self, port, data, dest, error=False, framing=False, cut=False, rx_bytes=None,
+                 mode=None):
+        """One frame at its last beat. mode is RED_CTRL.MODE in the cycle of its first beat,
+        the current mode when not given."""
         data = bytes(data)
+        mode = self.mode() if mode is None else mode
         ctrl = self.port_reg(port, rm.PORT_CTRL)
         if not ctrl & rm.RX_EN:
             self.outcomes.append("disabled")
@@ -291,10 +296,10 @@ class TmModel:
         if dest == 0:
             return self._drop(port, "DROP_NODEST", "nodest")
 
-        info, prio, cls = self.classify(port, data)
+        info, prio, cls = self.classify(port, data, mode)
         lossless = self.is_lossless(cls)
         pausing = lossless and port < rm.NUM_EDGE and bool(ctrl & rm.PAUSE_EN)
-        frame = Stored(self.next_ident, port, data, info, prio, cls, lossless, pausing)
+        frame = Stored(self.next_ident, port, data, info, prio, cls, lossless, pausing, mode=mode)
         self.next_ident += 1
 
         # start of frame
@@ -320,9 +325,9 @@ class TmModel:
 
         # duplicate discard lookup
         redundant = (
-            self.mode() != rm.MODE_OFF
+            mode != rm.MODE_OFF
             and port >= rm.NUM_EDGE
-            and info.red == {rm.MODE_PRP: "prp", rm.MODE_HSR: "hsr"}[self.mode()]
+            and info.red == {rm.MODE_PRP: "prp", rm.MODE_HSR: "hsr"}[mode]
         )
         entry = None
         if redundant:
@@ -335,13 +340,13 @@ class TmModel:
             if entry:
                 dest &= ~entry.sent
             if dest == 0:
-                self._table_update(key, entry, port, 0)
+                self._table_update(key, entry, port, 0, mode)
                 self.block["DUP_DISCARD"] = (self.block["DUP_DISCARD"] + 1) & rm.COUNTER_MASK
                 self._free(frame)
                 return self._drop(port, "DROP_DUP", "duplicate")
 
         # hold-off after reset
-        if self.mode() != rm.MODE_OFF and port < rm.NUM_EDGE and self.holdoff > 0:
+        if mode != rm.MODE_OFF and port < rm.NUM_EDGE and self.holdoff > 0:
             for egress in self._ports(dest & INTERLINKS):
                 self._count(egress, "TX_DROP")
                 self.irq_status |= rm.IRQ_DROP
@@ -360,21 +365,21 @@ class TmModel:
                 self._count(egress, "TX_DROP")
                 self.irq_status |= rm.IRQ_DROP
         if redundant:
-            self._table_update((info.sa, info.seq), entry, port, kept)
+            self._table_update((info.sa, info.seq), entry, port, kept, mode)
         if kept == 0:
             self._free(frame)
             return self._drop(port, "DROP_ADMIT", "refused_end", cls)
 
         # sequence number and own entry
         # An edge frame that already carries a header keeps its own number.
-        if self.mode() != rm.MODE_OFF and port < rm.NUM_EDGE and kept & INTERLINKS:
+        if mode != rm.MODE_OFF and port < rm.NUM_EDGE and kept & INTERLINKS:
             if info.red is None:
                 frame.seq = self.node_seq
                 self.node_seq = (self.node_seq + 1) & 0xFFFF
                 carried = frame.seq
             else:
                 carried = info.seq
-            if self.mode() == rm.MODE_HSR:
+            if mode == rm.MODE_HSR:
                 self.table[(info.sa, carried)] = Entry(own=True, stamp=self.ticks)
 
         # enqueue
@@ -390,14 +395,14 @@ class TmModel:
 
     # duplicate discard table
 
-    def _table_update(self, key, entry, port, kept):
+    def _table_update(self, key, entry, port, kept, mode):
         lan = 1 << (port - rm.NUM_EDGE)
         if entry is None:
             entry = Entry(stamp=self.ticks)
             self.table[key] = entry
         entry.arrived |= lan
         entry.sent |= kept
-        if self.mode() == rm.MODE_PRP and entry.arrived == 0x3:
+        if mode == rm.MODE_PRP and entry.arrived == 0x3:
             del self.table[key]
 
     # pools
@@ -528,7 +533,7 @@ class TmModel:
                 sent = Sent(data, frame.port, frame.cls, frame.ident, frame.data)
                 if frame.seq is not None and port >= rm.NUM_EDGE:
                     sent.seq = frame.seq
-                    sent.seq_at = seq_offset(data, self.mode())
+                    sent.seq_at = seq_offset(data, frame.mode)
                 self.sent[port].append(sent)
                 self._count(port, "TX_FRAMES")
                 self._count(port, "TX_BYTES", len(data))
@@ -543,7 +548,7 @@ class TmModel:
         return edit(
             frame.data,
             frame.info,
-            mode=self.mode(),
+            mode=frame.mode,
             egress_edge=port < rm.NUM_EDGE,
             from_edge=frame.port < rm.NUM_EDGE,
             vlan_mode=ctrl >> rm.VLAN_SHIFT & 0x3,

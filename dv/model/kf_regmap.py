@@ -6,6 +6,10 @@ NUM_CLASSES = 8
 NUM_CELLS = 2048
 CELL_BYTES = 128
 MIN_LEN = 60
+# Smallest round-robin quantum the registers accept, in bytes
+QUANTUM_MIN = 256
+# A port takes its next frame once the frames it took before have this many bytes left
+PICK_WINDOW_BYTES = 8
 RX_BYTES_CAP = 2047
 COUNTER_MASK = 0xFFFFFFFF
 
@@ -201,5 +205,5 @@ def refused(addr, value, values):
                 return True
             return (value >> VLAN_SHIFT) & 0x3 == 3
         if offset in (QUANTUM01, QUANTUM23, QUANTUM45, QUANTUM67):
-            return value & 0xFFFF == 0 or value >> 16 == 0
+            return value & 0xFFFF < QUANTUM_MIN or value >> 16 < QUANTUM_MIN
     return False

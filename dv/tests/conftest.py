@@ -31,6 +31,8 @@ class Bench:
         self.model = TmModel()
         self.log = None
         self.problems = []
+        # RED_CTRL.MODE in the cycle of each frame's first beat, by (port, index)
+        self.frame_mode = {}
 
     # stimulus
 
@@ -119,7 +121,8 @@ class Bench:
         return self.log
 
     def _lossless(self, frame):
-        _, _, cls = self.model.classify(frame.port, frame.data)
+        mode = self.frame_mode.get((frame.port, frame.index))
+        _, _, cls = self.model.classify(frame.port, frame.data, mode)
         return self.model.is_lossless(cls)
 
     def replay(self):
@@ -134,6 +137,9 @@ class Bench:
         for record in log.txq:
             frame = self.stim.frame(record.port, record.index)
             events.append((record.last, 1, record.port, "frame", frame))
+            # A mode write with pready in cycle w applies to first beats from w + 1, so the
+            # mode is sampled ahead of the writes of the first beat's own cycle.
+            events.append((record.first, -1, record.port, "first", frame))
         events.sort(key=lambda item: item[:3])
 
         # frames ending in one cycle go lossless first, then by port
@@ -142,6 +148,10 @@ class Bench:
             event = events[position]
             if event[3] == "apb":
                 self._apply_apb(*event[4])
+                position += 1
+                continue
+            if event[3] == "first":
+                self.frame_mode[(event[4].port, event[4].index)] = self.model.mode()
                 position += 1
                 continue
             group = [event[4]]
@@ -170,10 +180,13 @@ class Bench:
         return event
 
     def _apply_frame(self, frame):
+        mode = self.frame_mode.get((frame.port, frame.index))
         if frame.cut_beats:
-            self.model.rx_frame(frame.port, frame.data[: 4 * frame.cut_beats], frame.dest, cut=True)
+            self.model.rx_frame(frame.port, frame.data[: 4 * frame.cut_beats], frame.dest, cut=True,
+                                mode=mode)
             return
-        self.model.rx_frame(frame.port, frame.data, frame.dest, error=frame.error, framing=frame.framing)
+        self.model.rx_frame(frame.port, frame.data, frame.dest, error=frame.error, framing=frame.framing,
+                            mode=mode)
 
     def _apply_apb(self, request, record):
         kind = request[0]

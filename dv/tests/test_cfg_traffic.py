@@ -262,7 +262,7 @@ def test_quantum_changed_while_backlogged(bench):
     """Quanta of classes 0 to 3 rewritten while their queues are backlogged. The frames
     taken after each write follow its new quanta, those before it the old ones."""
     port, source = 6, 0
-    before = [200, 300, 300, 500, 1536, 1536, 1536, 1536]
+    before = [256, 300, 300, 500, 1536, 1536, 1536, 1536]
     after = [1500, 800, 800, 2500, 1536, 1536, 1536, 1536]
     bench.cfg(rm.LOSSLESS, 0)
     for pair, value in enumerate(quantum_registers(before)):

@@ -1,0 +1,177 @@
+# Deficit round robin at the smallest quantum: line rate, and writes below it refused
+
+import random
+from collections import defaultdict
+
+import pytest
+
+import frames
+import kf_regmap as rm
+from test_targets import (CYCLE_NS, NEVER, WIRE_OVERHEAD, figure, ingress_rates,
+                          line_rate_checks, rate_problems)
+
+BEST_EFFORT_PCP = (0, 1, 2, 3, 4, 7)
+QUANTUM_REGISTERS = (rm.QUANTUM01, rm.QUANTUM23, rm.QUANTUM45, rm.QUANTUM67)
+SIZES = (64, 1518)
+# Egress MACs stay stopped this long at the start of each segment, so every egress port
+# starts with a backlog of several classes that the line-rate arrivals keep up
+HOLD_CYCLES = 2000
+SEGMENT_FRAMES = 48
+
+
+def egress_rate(log, port, after, before):
+    """Frames a port sent between two cycles, and their rate in Gb/s from the first frame's
+    start to the last frame's start, counting preamble, FCS and gap as the MAC does."""
+    sent = [rx for rx in log.rx
+            if rx.port == port and not rx.abort and after < rx.first < before]
+    if len(sent) < 2:
+        return None, sent
+    bits = sum(8 * (len(rx.data) + WIRE_OVERHEAD) for rx in sent[:-1])
+    return bits / ((sent[-1].first - sent[0].first) * CYCLE_NS), sent
+
+
+def class_turns(sent):
+    """Picks whose class differs from the pick before, by the PCP of the tag."""
+    classes = [rx.data[14] >> 5 for rx in sent]
+    return sum(1 for before, after in zip(classes, classes[1:]) if before != after)
+
+
+@pytest.mark.parametrize("seed", [1, 2])
+def test_line_rate_at_minimum_quantum(bench, seed):
+    """Every port at line rate in both directions, all eight quanta of every port at the
+    minimum. Each segment maps sources onto destinations one to one, so no egress port is
+    oversubscribed, and each source mixes maximum and minimum frames over the six
+    best-effort classes. The egress MACs start late, so the round robin turns over backlogged
+    queues for the whole segment and must keep the line busy."""
+    rng = random.Random(3100 + seed)
+    bench.cfg(rm.HOLDOFF, 0)
+    for port in range(rm.NUM_PORTS):
+        for offset in QUANTUM_REGISTERS:
+            bench.port_cfg(port, offset, rm.QUANTUM_MIN | rm.QUANTUM_MIN << 16)
+    for offset in QUANTUM_REGISTERS:
+        bench.rd(rm.port_reg(rng.randrange(rm.NUM_PORTS), offset))
+    bench.wait(400)
+
+    shifts = rng.sample(range(1, rm.NUM_PORTS), 3)
+    segments = []
+    count = 0
+    for number, shift in enumerate(shifts):
+        for port in range(rm.NUM_PORTS):
+            bench.stim.ready(port, "off")
+        first_index = number * SEGMENT_FRAMES
+        for index in range(first_index, first_index + SEGMENT_FRAMES):
+            for port in range(rm.NUM_PORTS):
+                vlan = (rng.choice(BEST_EFFORT_PCP), rng.randrange(1, 4095))
+                data = frames.plain(rng.choice(SIZES), port, index, tag=0x3100 + seed, vlan=vlan)
+                bench.tx(port, data, 1 << (port + shift) % rm.NUM_PORTS)
+                count += 1
+        bench.wait(HOLD_CYCLES)
+        bench.rd(rm.ID)
+        mark = len(bench.apb) - 1
+        for port in range(rm.NUM_PORTS):
+            bench.stim.ready(port, "line")
+        bench.sync()
+        bench.drain(300)
+        segments.append((range(first_index, first_index + SEGMENT_FRAMES), mark))
+    bench.settle()
+    bench.run()
+
+    log = bench.log
+    problems, delivered = line_rate_checks(bench, count)
+    low, high = ingress_rates(bench.stim, log, [(port, indices) for indices, _ in segments
+                                                for port in range(rm.NUM_PORTS)])
+    problems += rate_problems(low, high)
+
+    # Egress at line rate from the release of the MACs to the end of each segment
+    egress_low, egress_high = 2.0, 0.0
+    turns = defaultdict(int)
+    for number, (indices, mark) in enumerate(segments):
+        release = log.apb[mark].cycle
+        end = log.apb[segments[number + 1][1]].cycle if number + 1 < len(segments) else NEVER
+        for port in range(rm.NUM_PORTS):
+            rate, sent = egress_rate(log, port, release, end)
+            if len(sent) != len(indices) or rate is None:
+                problems.append(f"segment {number}: port {port} sent {len(sent)} of "
+                                f"{len(indices)} frames after the release at {release}")
+                continue
+            egress_low, egress_high = min(egress_low, rate), max(egress_high, rate)
+            if not 0.999 <= rate <= 1.001:
+                problems.append(f"segment {number}: port {port} sent at {rate:.4f} Gb/s from "
+                                f"{sent[0].first} to {sent[-1].first}")
+            turns[port] += class_turns(sent)
+    least = min(turns.values(), default=0)
+    if least < len(segments) * SEGMENT_FRAMES // 4:
+        problems.append(f"the round robin changed class only {dict(turns)} times per port")
+
+    figure(f"quantum_min_line_rate{seed}_frames", delivered, "frames")
+    figure(f"quantum_min_line_rate{seed}_ingress_rate_min", f"{low:.4f}", "Gb/s")
+    figure(f"quantum_min_line_rate{seed}_egress_rate_min", f"{egress_low:.4f}", "Gb/s")
+    figure(f"quantum_min_line_rate{seed}_egress_rate_max", f"{egress_high:.4f}", "Gb/s")
+    figure(f"quantum_min_line_rate{seed}_class_turns_min", least, "picks")
+    figure(f"quantum_min_line_rate{seed}_stall_max", max(log.stall.values(), default=-1),
+           "cycles")
+    bench.problems.extend(problems)
+    bench.finish()
+
+
+def quantum_writes():
+    """(register value, strobes) of each write, with the value the register must be left at
+    for it to be taken."""
+    low, legal = rm.QUANTUM_MIN - 1, rm.QUANTUM_MIN
+    return [
+        (low | 1536 << 16, 0xF),
+        (1536 | low << 16, 0xF),
+        (0 | 1536 << 16, 0xF),
+        (1536 | 0 << 16, 0xF),
+        (low | low << 16, 0xF),
+        (legal | 700 << 16, 0xF),
+        (800 | legal << 16, 0xF),
+        (legal | legal << 16, 0xF),
+        (0xFFFF | 0xFFFF << 16, 0xF),
+        # one byte lane, the other byte of the field kept
+        (0x00FF, 0x1),
+        (0x0000, 0x2),
+        (0x0100 << 16, 0x8),
+        (0x0000, 0xC),
+        (0x0600_0600, 0xF),
+        (0x00FF_0000, 0x4),
+        (0x0000_0000, 0x8),
+    ]
+
+
+def field_below(value):
+    return value & 0xFFFF < rm.QUANTUM_MIN or value >> 16 < rm.QUANTUM_MIN
+
+
+def test_quantum_below_minimum_refused(bench):
+    """A write that would leave a quantum field below the minimum returns pslverr and
+    changes nothing, with whole words and with byte strobes. The minimum itself is taken."""
+    bench.wait(400)
+    expected = []
+    for port in (0, 5, 9):
+        for offset in QUANTUM_REGISTERS:
+            addr = rm.port_reg(port, offset)
+            current = 1536 | 1536 << 16
+            for value, strb in quantum_writes():
+                mask = sum(0xFF << (8 * lane) for lane in range(4) if strb >> lane & 1)
+                merged = current & ~mask | value & mask
+                refused = field_below(merged)
+                bench.cfg(addr, value, strb)
+                bench.rd(addr)
+                expected.append((addr, value, strb, refused))
+                if not refused:
+                    current = merged
+            bench.rd(rm.port_reg(port + 1 if port < 9 else 0, offset))
+    bench.run()
+
+    # The rule restated here, so that the model's own refusals are checked too
+    writes = bench.log.writes()
+    refusals = sum(refused for *_, refused in expected)
+    if refusals < len(expected) // 3:
+        bench.problems.append(f"only {refusals} of {len(expected)} writes test a refusal")
+    for record, (addr, value, strb, refused) in zip(writes, expected):
+        if record.slverr != refused:
+            bench.problems.append(f"write {addr:03x} {value:08x} strobes {strb:x}: pslverr "
+                                  f"{int(record.slverr)}, a field below {rm.QUANTUM_MIN} is "
+                                  f"{'refused' if refused else 'taken'}")
+    bench.finish()
