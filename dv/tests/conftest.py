@@ -33,6 +33,7 @@ class Bench:
         self.problems = []
         # RED_CTRL.MODE in the cycle of each frame's first beat, by (port, index)
         self.frame_mode = {}
+        self.timed = []
 
     # stimulus
 
@@ -81,6 +82,11 @@ class Bench:
         mark = self.action(lambda model: model.hold(port, False))
         self.stim.ready(port, "on")
         return mark
+
+    def at_log(self, locate, function):
+        """Apply function to the model where locate(log) puts it, as (cycle, order). Order -1
+        goes ahead of the APB writes of that cycle, 1 after the frames ending in it."""
+        self.timed.append((locate, function))
 
     def cycle_of(self, mark):
         return self.log.apb[mark].cycle
@@ -140,6 +146,9 @@ class Bench:
             # A mode write with pready in cycle w applies to first beats from w + 1, so the
             # mode is sampled ahead of the writes of the first beat's own cycle.
             events.append((record.first, -1, record.port, "first", frame))
+        for number, (locate, function) in enumerate(self.timed):
+            cycle, order = locate(log)
+            events.append((cycle, order, rm.NUM_PORTS + number, "call", function))
         events.sort(key=lambda item: item[:3])
 
         # frames ending in one cycle go lossless first, then by port
@@ -152,6 +161,10 @@ class Bench:
                 continue
             if event[3] == "first":
                 self.frame_mode[(event[4].port, event[4].index)] = self.model.mode()
+                position += 1
+                continue
+            if event[3] == "call":
+                event[4](self.model)
                 position += 1
                 continue
             group = [event[4]]

@@ -16,12 +16,12 @@ BULK = 0
 LOSSLESS_SOURCE = 2
 SIZE = 1524
 BEAT_BYTES = 4
-# A port takes its next frame only once the frame in progress has at most this many bytes
-# left to hand to the MAC
-PICK_WINDOW_BYTES = 16
 # Egress MAC pace: tready always high, or one beat per line time at 1 Gb/s
 PACES = {"full": "on", "line": "line"}
 BEAT_CYCLES = {"full": 1.0, "line": BEAT_BYTES * 16 / 25}
+# The line MAC keeps time in 1/25 cycle, and a byte takes 16 of them
+SUBCYCLES = 25
+BYTE_SUBCYCLES = 16
 # Cycles from A's first beat out to its last
 A_SPAN = {"full": SIZE // BEAT_BYTES - 1, "line": line_cycles(SIZE - 24) - 2}
 
@@ -34,12 +34,35 @@ def busy_limit(pace):
     return LATENCY_LIMIT + line_cycles(MAX_EGRESS_BYTES)
 
 
-def earliest_pick(a_last, pace):
-    """The first cycle in which the port may pick the frame after A: A has at most the
-    window left once the beat PICK_WINDOW_BYTES before its end is taken, and a pick there
-    is seen from the cycle after."""
-    beats = PICK_WINDOW_BYTES // BEAT_BYTES
-    return a_last - int(beats * BEAT_CYCLES[pace] + 0.999) + 1
+def beat_cycles(record, pace):
+    """Cycles in which the MAC took each beat of an egress frame that it started after a
+    stop, when the port kept tvalid high throughout: every cycle at full pace, or one beat
+    per line time with the fraction kept."""
+    beats = -(-len(record.data) // BEAT_BYTES)
+    if pace == "full":
+        return [record.first + beat for beat in range(beats)]
+    step = BEAT_BYTES * BYTE_SUBCYCLES
+    return [record.first + -(-step * beat // SUBCYCLES) for beat in range(beats)]
+
+
+def window_opens(cycles, size):
+    """The cycle after the transfer that leaves at most the pick window of a frame's bytes,
+    given the cycle of each of its beats."""
+    left = size
+    for cycle in cycles:
+        left -= min(BEAT_BYTES, left)
+        if left <= rm.PICK_WINDOW_BYTES:
+            return cycle + 1
+    return None
+
+
+def earliest_pick(record, pace):
+    """The first cycle in which the port may take the frame after this one. None when the
+    frame did not leave at the MAC's pace."""
+    cycles = beat_cycles(record, pace)
+    if cycles[-1] != record.last:
+        return None
+    return window_opens(cycles, len(record.data))
 
 
 def sv_like(size, port, index, tag):
@@ -130,7 +153,11 @@ def test_lossless_behind_one_frame(bench, pace, chunk):
             bench.problems.append(f"delay {delay}: GOOSE in at {arrival.last}, A out "
                                   f"{a_out.first} to {a_out.last}, B out {b_out.first}, GOOSE "
                                   f"out {g_out.first}: {latency} cycles, limit {limit}")
-        if arrival.last + LATENCY_LIMIT < earliest_pick(a_out.last, pace):
+        earliest = earliest_pick(a_out, pace)
+        if earliest is None:
+            bench.problems.append(f"delay {delay}: A did not leave at the MAC's pace")
+            continue
+        if arrival.last + LATENCY_LIMIT < earliest:
             ordered += 1
             if g_out.first > b_out.first:
                 bench.problems.append(f"delay {delay}: GOOSE in at {arrival.last}, "
@@ -189,7 +216,7 @@ def test_two_lossless_classes_then_b(bench, pace):
 def pause_delays(pace):
     """Cycles from A's first beat out to the pause, from 60 line beats before A's end to
     just before the earliest pick."""
-    window = int(PICK_WINDOW_BYTES // BEAT_BYTES * BEAT_CYCLES[pace] + 0.999)
+    window = int(rm.PICK_WINDOW_BYTES // BEAT_BYTES * BEAT_CYCLES[pace] + 0.999)
     step = 2 if pace == "full" else 5
     return range(A_SPAN[pace] - int(60 * BEAT_CYCLES[pace]), A_SPAN[pace] - window - 6, step)
 
@@ -228,9 +255,10 @@ def test_pause_meets_pick(bench, pace):
             bench.problems.append(f"delay {delay}: pause state not logged")
             continue
         a_out, b_out, g_out = out[first], out[second], out[goose]
-        if risen[0] > earliest_pick(a_out.last, pace) - 1:
-            bench.problems.append(f"delay {delay}: pause rose at {risen[0]}, not before the "
-                                  f"pick after A ending at {a_out.last}")
+        earliest = earliest_pick(a_out, pace)
+        if earliest is None or risen[0] > earliest:
+            bench.problems.append(f"delay {delay}: pause rose at {risen[0]}, not by the "
+                                  f"first take after A ending at {a_out.last}, {earliest}")
         if fallen[0] < b_out.first:
             bench.problems.append(f"delay {delay}: pause fell at {fallen[0]} before B started")
         if g_out.first < fallen[0]:
@@ -286,7 +314,9 @@ def test_disable_meets_pick(bench, pace):
         if first not in out or out[first].last <= landed:
             bench.problems.append(f"share {share}: A not being sent when TX_EN was cleared at "
                                   f"{landed}")
-        elif earliest_pick(out[first].last, pace) <= landed + 2:
+        elif earliest_pick(out[first], pace) is None:
+            bench.problems.append(f"share {share}: A did not leave at the MAC's pace")
+        elif earliest_pick(out[first], pace) <= landed + 1:
             bench.problems.append(f"share {share}: the write at {landed} came too close to the "
                                   f"pick after A")
     if bench.model.counters[PORT]["TX_FLUSH"] != 2 * len(rounds):
@@ -355,3 +385,170 @@ def test_reset_meets_pick(pace):
     if [record.data for record in reads] != [tagging, 2]:
         problems.append(f"reads after the reset {[hex(record.data) for record in reads]}")
     assert not problems, "\n".join(problems)
+
+
+# A lossless class released against the opening of the window
+
+def take_offset(pace):
+    """Cycles from A's first beat out to the first cycle the port may take after A."""
+    return window_opens(beat_cycles(sim.Rx(PORT, 0, 0, False, bytes(SIZE)), pace), SIZE)
+
+
+# The release reaches the port about this many cycles after the wait that places it
+RELEASE_LAG = 4
+
+
+@pytest.mark.parametrize("pace", PACES)
+def test_lossless_release_meets_window(bench, pace):
+    """GOOSE for port 1 waits paused behind A, with B queued. The pause falls in a cycle
+    swept over the opening of A's last 8 bytes. When it falls no later than the first cycle
+    in which the port may take the frame after A, GOOSE is eligible in the cycle of that take
+    and leaves ahead of B."""
+    setup(bench)
+    rounds = []
+    start = take_offset(pace) - RELEASE_LAG
+    for number, delay in enumerate(range(start - 8, start + 5)):
+        bench.pause(PORT, 1 << 6)
+        index = len(bench.stim.frames[LOSSLESS_SOURCE])
+        goose = goose_like(64, LOSSLESS_SOURCE, number, 0xB70)
+        bench.tx(LOSSLESS_SOURCE, goose, 1 << PORT)
+        bench.sync()
+        first, second = start_busy(bench, pace, number, 0xB71, hold_model=False)
+        bench.wait(delay)
+        release = bench.pause(PORT, 0)
+        bench.sync()
+        bench.drain(100)
+        rounds.append((delay, first, second, goose, release))
+    bench.settle()
+    bench.run()
+
+    log = bench.log
+    out = {rx.data: rx for rx in sent_frames(log, PORT)}
+    states = [(cycle, mask) for cycle, port, mask in log.pause_state if port == PORT]
+    distances = set()
+    for delay, first, second, goose, release in rounds:
+        fallen = [cycle for cycle, mask in states if not mask and cycle >= bench.cycle_of(release)]
+        if any(data not in out for data in (first, second, goose)) or not fallen:
+            bench.problems.append(f"delay {delay}: a frame was not delivered or the pause not "
+                                  f"logged")
+            continue
+        a_out, b_out, g_out = out[first], out[second], out[goose]
+        earliest = earliest_pick(a_out, pace)
+        if earliest is None:
+            bench.problems.append(f"delay {delay}: A did not leave at the MAC's pace")
+            continue
+        distance = fallen[0] - earliest
+        distances.add(distance)
+        if g_out.first < fallen[0]:
+            bench.problems.append(f"delay {delay}: GOOSE left at {g_out.first} while paused "
+                                  f"until {fallen[0]}")
+        if distance <= 0 and g_out.first > b_out.first:
+            bench.problems.append(f"delay {delay}: GOOSE eligible from {fallen[0]}, the port "
+                                  f"could take after A from {earliest}, B left first")
+    wanted = set(range(-3, 2))
+    if not wanted <= distances:
+        bench.problems.append(f"the release never came at {sorted(wanted - distances)} cycles "
+                              f"from the first take after A")
+    figure(f"pick_release_{pace}_distances", f"{min(distances, default=None)}.."
+           f"{max(distances, default=None)}", "cycles")
+    bench.finish()
+
+
+# TX_EN set in the cycle of a take while A leaves
+
+HELD_CLASSES = 1 << 2 | 1 << 3
+# Cycle from which TX_EN is set, against the cycle in which the pause of C's class falls
+ENABLE_OFFSETS = range(-3, 4)
+# A PORT_CTRL write sets TX_EN from the fourth cycle after its command, and a delayed pause
+# change reaches the port delay + 1 cycles after its own
+WRITE_EFFECT = 4
+
+
+@pytest.mark.parametrize("pace", PACES)
+def test_enable_meets_take(bench, pace):
+    """Port 1 has taken A and is stopped, with C (class 2) and D (class 3) queued behind it,
+    both paused. TX_EN is cleared and the MAC starts pulling A. While A leaves, the pause of
+    C's class falls in cycle p, so a disabled port takes C in p. A PORT_CTRL write sets TX_EN
+    from a cycle a few cycles either side of p. C is flushed when TX_EN was still clear in
+    cycle p - 1. Otherwise the port was enabled, waits for A's last 8 bytes and sends C.
+    D's class is released later, and D is sent after A in every round."""
+    setup(bench)
+    rounds = []
+    for number, offset in enumerate(ENABLE_OFFSETS):
+        first = frames.plain(SIZE, BULK, 3 * number, tag=0xB80)
+        late = frames.plain(200, BULK, 3 * number + 1, tag=0xB80, vlan=(2, 10))
+        last = frames.plain(200, BULK, 3 * number + 2, tag=0xB80, vlan=(3, 10))
+        bench.stim.ready(PORT, "off")
+        bench.tx(BULK, first, 1 << PORT)
+        bench.sync()
+        bench.wait(50)
+        bench.pause(PORT, HELD_CLASSES)
+        bench.tx(BULK, late, 1 << PORT)
+        bench.tx(BULK, last, 1 << PORT)
+        bench.sync()
+        bench.wait(20)
+        bench.port_cfg(PORT, rm.PORT_CTRL, CTRL & ~rm.TX_EN)
+        disable = len(bench.apb) - 1
+        bench.stim.ready(PORT, PACES[pace])
+        bench.stim.rxbeat(PORT, 1)
+        bench.wait(60)
+
+        bench.stim.pause(PORT, 1 << 3, WRITE_EFFECT - 1 - offset)
+        bench.port_cfg(PORT, rm.PORT_CTRL, CTRL)
+        enable = len(bench.apb) - 1
+        bench.at_log(lambda log, mark=disable: (released(log, mark) - 1, -1),
+                     lambda model: model.pause(PORT, 1 << 3))
+        bench.wait(40)
+        bench.pause(PORT, 0)
+        bench.sync()
+        bench.drain(200)
+        bench.rd(rm.stat_reg(PORT, "TX_FLUSH"))
+        bench.rd(rm.stat_reg(PORT, "TX_FRAMES"))
+        rounds.append((first, late, last, disable, enable))
+    bench.settle()
+    bench.run()
+
+    log = bench.log
+    out = {rx.data: rx for rx in sent_frames(log, PORT)}
+    offsets = set()
+    for first, late, last, disable, enable in rounds:
+        fall = released(log, disable)
+        setting = log.apb[enable].cycle + 1
+        offset = setting - fall
+        offsets.add(offset)
+        flushed = offset >= 0
+        if first not in out or last not in out:
+            bench.problems.append(f"TX_EN from {setting}, C released in {fall}: A or D not sent")
+            continue
+        a_out, d_out = out[first], out[last]
+        earliest = earliest_pick(a_out, pace)
+        if earliest is None or not a_out.first < fall < earliest - 2:
+            bench.problems.append(f"C released in {fall}, not while A left from {a_out.first} "
+                                  f"with its first take after it at {earliest}")
+        if (late in out) == flushed:
+            bench.problems.append(f"TX_EN from {setting}, C released in {fall}: C "
+                                  f"{'sent' if late in out else 'not sent'}, TX_EN was "
+                                  f"{'clear' if flushed else 'set'} in the cycle before")
+        for data, name in ((late, "C"), (last, "D")):
+            if data in out and out[data].first <= a_out.last:
+                bench.problems.append(f"TX_EN from {setting}: {name} started at "
+                                      f"{out[data].first}, before A ended at {a_out.last}")
+        if d_out.first < released_all(log, disable):
+            bench.problems.append(f"TX_EN from {setting}: D left while paused")
+    if offsets != set(ENABLE_OFFSETS):
+        bench.problems.append(f"TX_EN set at {sorted(offsets)} cycles from the release, planned "
+                              f"{list(ENABLE_OFFSETS)}")
+    bench.finish()
+
+
+def released(log, mark):
+    """Cycle in which the pause of C's class fell, after the write of the mark."""
+    after = log.apb[mark].cycle
+    return next(cycle for cycle, port, mask in log.pause_state
+                if port == PORT and cycle > after and mask == 1 << 3)
+
+
+def released_all(log, mark):
+    after = log.apb[mark].cycle
+    return next(cycle for cycle, port, mask in log.pause_state
+                if port == PORT and cycle > after and mask == 0)

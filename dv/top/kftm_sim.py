@@ -91,8 +91,11 @@ class Stim:
             assert mode in ("on", "off", "line")
             self.lines.append(f"ready {port} {mode}")
 
-    def pause(self, port, mask):
-        self.lines.append(f"pause {port} {mask:x}")
+    def pause(self, port, mask, delay=None):
+        """Pause state of an egress port, changed delay cycles after the command when given,
+        while the commands that follow go on."""
+        tail = "" if delay is None else f" {delay}"
+        self.lines.append(f"pause {port} {mask:x}{tail}")
 
     def partner(self, port, delay):
         """Make the ingress MAC a PFC link partner that sees o_pause_req delay cycles late,

@@ -556,6 +556,17 @@ module tb_top;
     first_apb_pending = 1'b0;
   endtask
 
+  // Pause state change a number of cycles after its command, while later commands go on
+  task automatic pause_later(input int port, input logic [NUM_PRIOS-1:0] mask, input int delay);
+    fork
+      begin
+        repeat (delay) @(posedge clk);
+        pause_fixed[port] = mask;
+        pause_state[port] <= mask;
+      end
+    join_none
+  endtask
+
   // Stimulus interpreter
   task automatic wait_drain(input longint quiet);
     longint since = cycle;
@@ -724,8 +735,12 @@ module tb_top;
           endcase
         end
         "pause": begin
-          pause_fixed[words[1].atoi()] = NUM_PRIOS'(words[2].atohex());
-          pause_state[words[1].atoi()] <= NUM_PRIOS'(words[2].atohex());
+          if (words.size() > 3) begin
+            pause_later(words[1].atoi(), NUM_PRIOS'(words[2].atohex()), words[3].atoi());
+          end else begin
+            pause_fixed[words[1].atoi()] = NUM_PRIOS'(words[2].atohex());
+            pause_state[words[1].atoi()] <= NUM_PRIOS'(words[2].atohex());
+          end
         end
         "pfc": partner_delay[words[1].atoi()] = words[2] == "off" ? -1 : words[2].atoi();
         "psched": begin
