@@ -124,7 +124,21 @@ Test plan
      - target 4 on a busy port at 1 Gb/s and at full AXI rate with the
        arrival swept over the end of the frame in progress, two lossless
        classes before the pick, the pick meeting a pause rise, a port
-       disable and a reset
+       disable and a reset, a lossless class released against the opening
+       of the 8-byte window, ``TX_EN`` set around the cycle of a take
+   * - ``test_quantum.py``
+     - every quantum at ``QUANTUM_MIN`` with ten ports at line rate both
+       ways, maximum and minimum frames over the six best-effort classes
+       and the egress MACs started late, so the round robin turns over
+       backlogged queues, with the egress rate measured per port; writes
+       that leave a field below ``QUANTUM_MIN`` refused, with whole words
+       and byte strobes
+   * - ``test_mode.py``
+     - ``RED_CTRL.MODE`` written in each cycle of the passage of edge frames
+       and redundant copies, for all six changes, with and without the
+       hold-off, and every tag, trailer, sequence number, discarded copy,
+       own frame and counter checked against the mode of the frame's first
+       beat
    * - ``test_pause_map.py``
      - two lossless classes on one wire priority handing XOFF over, by a
        headroom cell and by crossing ``XOFF``, at distances of -60 to +54
@@ -159,6 +173,17 @@ Test plan
        before, a clear meeting an event counted in the cycle it lands and in
        the cycle before, random events on every input with reads and clears
        of mapped and unmapped addresses, reset
+
+Some tests place an APB write against a cycle that the log shows. In
+``test_mode.py`` a lead frame goes ahead of every probe, so the probes start
+in one known cycle, and each round moves the ``RED_CTRL`` write by one cycle,
+from four cycles before the first probe beat to 40 cycles after the last. The
+bench samples the model's mode for every frame in the cycle of its first beat,
+and the test fails unless the write reached every offset of that range. In
+``test_pick.py`` the testbench changes the pause state of a class a set number
+of cycles after its command, so we know the cycle in which a disabled port can
+take that class's frame, and ``TX_EN`` is set from three cycles before that
+cycle to three after.
 
 The admission testbench drives ``kf_admit`` as the ingress ports, frame
 pipeline, egress ports and buffer manager would, following the admission
