@@ -12,7 +12,9 @@ from test_targets import (CYCLE_NS, NEVER, WIRE_OVERHEAD, figure, ingress_rates,
 
 BEST_EFFORT_PCP = (0, 1, 2, 3, 4, 7)
 QUANTUM_REGISTERS = (rm.QUANTUM01, rm.QUANTUM23, rm.QUANTUM45, rm.QUANTUM67)
-SIZES = (64, 1518)
+# Maximum and minimum frames mixed, or maximum frames only, which need the most turns of
+# the round robin for each pick
+SIZES = {"mixed": (64, 1518), "maximum": (1518,)}
 # Egress MACs stay stopped this long at the start of each segment, so every egress port
 # starts with a backlog of several classes that the line-rate arrivals keep up
 HOLD_CYCLES = 2000
@@ -36,13 +38,13 @@ def class_turns(sent):
     return sum(1 for before, after in zip(classes, classes[1:]) if before != after)
 
 
-@pytest.mark.parametrize("seed", [1, 2])
-def test_line_rate_at_minimum_quantum(bench, seed):
+@pytest.mark.parametrize("sizes, seed", [("mixed", 1), ("mixed", 2), ("maximum", 3)])
+def test_line_rate_at_minimum_quantum(bench, sizes, seed):
     """Every port at line rate in both directions, all eight quanta of every port at the
     minimum. Each segment maps sources onto destinations one to one, so no egress port is
-    oversubscribed, and each source mixes maximum and minimum frames over the six
-    best-effort classes. The egress MACs start late, so the round robin turns over backlogged
-    queues for the whole segment and must keep the line busy."""
+    oversubscribed, and each source spreads its frames over the six best-effort classes.
+    The egress MACs start late, so the round robin turns over backlogged queues for the
+    whole segment and must keep the line busy."""
     rng = random.Random(3100 + seed)
     bench.cfg(rm.HOLDOFF, 0)
     for port in range(rm.NUM_PORTS):
@@ -62,7 +64,8 @@ def test_line_rate_at_minimum_quantum(bench, seed):
         for index in range(first_index, first_index + SEGMENT_FRAMES):
             for port in range(rm.NUM_PORTS):
                 vlan = (rng.choice(BEST_EFFORT_PCP), rng.randrange(1, 4095))
-                data = frames.plain(rng.choice(SIZES), port, index, tag=0x3100 + seed, vlan=vlan)
+                data = frames.plain(rng.choice(SIZES[sizes]), port, index, tag=0x3100 + seed,
+                                    vlan=vlan)
                 bench.tx(port, data, 1 << (port + shift) % rm.NUM_PORTS)
                 count += 1
         bench.wait(HOLD_CYCLES)
@@ -103,12 +106,12 @@ def test_line_rate_at_minimum_quantum(bench, seed):
     if least < len(segments) * SEGMENT_FRAMES // 4:
         problems.append(f"the round robin changed class only {dict(turns)} times per port")
 
-    figure(f"quantum_min_line_rate{seed}_frames", delivered, "frames")
-    figure(f"quantum_min_line_rate{seed}_ingress_rate_min", f"{low:.4f}", "Gb/s")
-    figure(f"quantum_min_line_rate{seed}_egress_rate_min", f"{egress_low:.4f}", "Gb/s")
-    figure(f"quantum_min_line_rate{seed}_egress_rate_max", f"{egress_high:.4f}", "Gb/s")
-    figure(f"quantum_min_line_rate{seed}_class_turns_min", least, "picks")
-    figure(f"quantum_min_line_rate{seed}_stall_max", max(log.stall.values(), default=-1),
+    figure(f"quantum_min_line_rate_{sizes}{seed}_frames", delivered, "frames")
+    figure(f"quantum_min_line_rate_{sizes}{seed}_ingress_rate_min", f"{low:.4f}", "Gb/s")
+    figure(f"quantum_min_line_rate_{sizes}{seed}_egress_rate_min", f"{egress_low:.4f}", "Gb/s")
+    figure(f"quantum_min_line_rate_{sizes}{seed}_egress_rate_max", f"{egress_high:.4f}", "Gb/s")
+    figure(f"quantum_min_line_rate_{sizes}{seed}_class_turns_min", least, "picks")
+    figure(f"quantum_min_line_rate_{sizes}{seed}_stall_max", max(log.stall.values(), default=-1),
            "cycles")
     bench.problems.extend(problems)
     bench.finish()
