@@ -38,13 +38,16 @@ def class_turns(sent):
     return sum(1 for before, after in zip(classes, classes[1:]) if before != after)
 
 
-@pytest.mark.parametrize("sizes, seed", [("mixed", 1), ("mixed", 2), ("maximum", 3)])
-def test_line_rate_at_minimum_quantum(bench, sizes, seed):
+@pytest.mark.parametrize("sizes, order, seed", [("mixed", "step", 1), ("mixed", "step", 2),
+                                                 ("mixed", "free", 1), ("maximum", "step", 3)])
+def test_line_rate_at_minimum_quantum(bench, sizes, order, seed):
     """Every port at line rate in both directions, all eight quanta of every port at the
     minimum. Each segment maps sources onto destinations one to one, so no egress port is
     oversubscribed, and each source spreads its frames over the six best-effort classes.
-    The egress MACs start late, so the round robin turns over backlogged queues for the
-    whole segment and must keep the line busy."""
+    In step, every source sends the same sizes and classes in the same order, so the egress
+    ports take in the same cycles. Free, each source draws its own. The egress MACs start
+    late, so the round robin turns over backlogged queues for the whole segment and must
+    keep the line busy."""
     rng = random.Random(3100 + seed)
     bench.cfg(rm.HOLDOFF, 0)
     for port in range(rm.NUM_PORTS):
@@ -62,10 +65,14 @@ def test_line_rate_at_minimum_quantum(bench, sizes, seed):
             bench.stim.ready(port, "off")
         first_index = number * SEGMENT_FRAMES
         for index in range(first_index, first_index + SEGMENT_FRAMES):
+            size = rng.choice(SIZES[sizes])
+            pcp = rng.choice(BEST_EFFORT_PCP)
             for port in range(rm.NUM_PORTS):
-                vlan = (rng.choice(BEST_EFFORT_PCP), rng.randrange(1, 4095))
-                data = frames.plain(rng.choice(SIZES[sizes]), port, index, tag=0x3100 + seed,
-                                    vlan=vlan)
+                if order == "free":
+                    size = rng.choice(SIZES[sizes])
+                    pcp = rng.choice(BEST_EFFORT_PCP)
+                vlan = (pcp, rng.randrange(1, 4095))
+                data = frames.plain(size, port, index, tag=0x3100 + seed, vlan=vlan)
                 bench.tx(port, data, 1 << (port + shift) % rm.NUM_PORTS)
                 count += 1
         bench.wait(HOLD_CYCLES)
@@ -106,12 +113,12 @@ def test_line_rate_at_minimum_quantum(bench, sizes, seed):
     if least < len(segments) * SEGMENT_FRAMES // 4:
         problems.append(f"the round robin changed class only {dict(turns)} times per port")
 
-    figure(f"quantum_min_line_rate_{sizes}{seed}_frames", delivered, "frames")
-    figure(f"quantum_min_line_rate_{sizes}{seed}_ingress_rate_min", f"{low:.4f}", "Gb/s")
-    figure(f"quantum_min_line_rate_{sizes}{seed}_egress_rate_min", f"{egress_low:.4f}", "Gb/s")
-    figure(f"quantum_min_line_rate_{sizes}{seed}_egress_rate_max", f"{egress_high:.4f}", "Gb/s")
-    figure(f"quantum_min_line_rate_{sizes}{seed}_class_turns_min", least, "picks")
-    figure(f"quantum_min_line_rate_{sizes}{seed}_stall_max", max(log.stall.values(), default=-1),
+    figure(f"quantum_min_line_rate_{sizes}_{order}{seed}_frames", delivered, "frames")
+    figure(f"quantum_min_line_rate_{sizes}_{order}{seed}_ingress_rate_min", f"{low:.4f}", "Gb/s")
+    figure(f"quantum_min_line_rate_{sizes}_{order}{seed}_egress_rate_min", f"{egress_low:.4f}", "Gb/s")
+    figure(f"quantum_min_line_rate_{sizes}_{order}{seed}_egress_rate_max", f"{egress_high:.4f}", "Gb/s")
+    figure(f"quantum_min_line_rate_{sizes}_{order}{seed}_class_turns_min", least, "picks")
+    figure(f"quantum_min_line_rate_{sizes}_{order}{seed}_stall_max", max(log.stall.values(), default=-1),
            "cycles")
     bench.problems.extend(problems)
     bench.finish()
