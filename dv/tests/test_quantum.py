@@ -125,8 +125,7 @@ def test_line_rate_at_minimum_quantum(bench, sizes, order, seed):
 
 
 def quantum_writes():
-    """(register value, strobes) of each write, with the value the register must be left at
-    for it to be taken."""
+    """(register value, strobes) of each write, from the reset value of both fields."""
     low, legal = rm.QUANTUM_MIN - 1, rm.QUANTUM_MIN
     return [
         (low | 1536 << 16, 0xF),
@@ -134,14 +133,14 @@ def quantum_writes():
         (0 | 1536 << 16, 0xF),
         (1536 | 0 << 16, 0xF),
         (low | low << 16, 0xF),
-        (legal | 700 << 16, 0xF),
-        (800 | legal << 16, 0xF),
+        (legal | (legal + 444) << 16, 0xF),
+        ((legal + 544) | legal << 16, 0xF),
         (legal | legal << 16, 0xF),
         (0xFFFF | 0xFFFF << 16, 0xF),
         # one byte lane, the other byte of the field kept
         (0x00FF, 0x1),
         (0x0000, 0x2),
-        (0x0100 << 16, 0x8),
+        ((legal >> 8) << 24, 0x8),
         (0x0000, 0xC),
         (0x0600_0600, 0xF),
         (0x00FF_0000, 0x4),
