@@ -464,80 +464,71 @@ ENABLE_OFFSETS = range(-3, 4)
 WRITE_EFFECT = 4
 
 
+@pytest.mark.parametrize("offset", ENABLE_OFFSETS)
 @pytest.mark.parametrize("pace", PACES)
-def test_enable_meets_take(bench, pace):
+def test_enable_meets_take(bench, pace, offset):
     """Port 1 has taken A and is stopped, with C (class 2) and D (class 3) queued behind it,
     both paused. TX_EN is cleared and the MAC starts pulling A. While A leaves, the pause of
     C's class falls in cycle p, so a disabled port takes C in p. A PORT_CTRL write sets TX_EN
-    from a cycle a few cycles either side of p. C is flushed when TX_EN was still clear in
-    cycle p - 1. Otherwise the port was enabled, waits for A's last 8 bytes and sends C.
-    D's class is released later, and D is sent after A in every round."""
+    from cycle p + offset. C is flushed when TX_EN was still clear in cycle p - 1.
+    Otherwise the port was enabled, waits for A's last 8 bytes and sends C. D's class is
+    released later, and D is sent after A."""
     setup(bench)
-    rounds = []
-    for number, offset in enumerate(ENABLE_OFFSETS):
-        first = frames.plain(SIZE, BULK, 3 * number, tag=0xB80)
-        late = frames.plain(200, BULK, 3 * number + 1, tag=0xB80, vlan=(2, 10))
-        last = frames.plain(200, BULK, 3 * number + 2, tag=0xB80, vlan=(3, 10))
-        bench.stim.ready(PORT, "off")
-        bench.tx(BULK, first, 1 << PORT)
-        bench.sync()
-        bench.wait(50)
-        bench.pause(PORT, HELD_CLASSES)
-        bench.tx(BULK, late, 1 << PORT)
-        bench.tx(BULK, last, 1 << PORT)
-        bench.sync()
-        bench.wait(20)
-        bench.port_cfg(PORT, rm.PORT_CTRL, CTRL & ~rm.TX_EN)
-        disable = len(bench.apb) - 1
-        bench.stim.ready(PORT, PACES[pace])
-        bench.stim.rxbeat(PORT, 1)
-        bench.wait(60)
+    first = frames.plain(SIZE, BULK, 0, tag=0xB80)
+    late = frames.plain(200, BULK, 1, tag=0xB80, vlan=(2, 10))
+    last = frames.plain(200, BULK, 2, tag=0xB80, vlan=(3, 10))
+    bench.stim.ready(PORT, "off")
+    bench.tx(BULK, first, 1 << PORT)
+    bench.sync()
+    bench.wait(50)
+    bench.pause(PORT, HELD_CLASSES)
+    bench.tx(BULK, late, 1 << PORT)
+    bench.tx(BULK, last, 1 << PORT)
+    bench.sync()
+    bench.wait(20)
+    bench.port_cfg(PORT, rm.PORT_CTRL, CTRL & ~rm.TX_EN)
+    disable = len(bench.apb) - 1
+    bench.stim.ready(PORT, PACES[pace])
+    bench.stim.rxbeat(PORT, 1)
+    bench.wait(60)
 
-        bench.stim.pause(PORT, 1 << 3, WRITE_EFFECT - 1 - offset)
-        bench.port_cfg(PORT, rm.PORT_CTRL, CTRL)
-        enable = len(bench.apb) - 1
-        bench.at_log(lambda log, mark=disable: (released(log, mark) - 1, -1),
-                     lambda model: model.pause(PORT, 1 << 3))
-        bench.wait(40)
-        bench.pause(PORT, 0)
-        bench.sync()
-        bench.drain(200)
-        bench.rd(rm.stat_reg(PORT, "TX_FLUSH"))
-        bench.rd(rm.stat_reg(PORT, "TX_FRAMES"))
-        rounds.append((first, late, last, disable, enable))
+    bench.stim.pause(PORT, 1 << 3, WRITE_EFFECT - 1 - offset)
+    bench.port_cfg(PORT, rm.PORT_CTRL, CTRL)
+    enable = len(bench.apb) - 1
+    bench.at_log(lambda log: (released(log, disable) - 1, -1),
+                 lambda model: model.pause(PORT, 1 << 3))
+    bench.wait(40)
+    bench.pause(PORT, 0)
     bench.settle()
     bench.run()
 
     log = bench.log
     out = {rx.data: rx for rx in sent_frames(log, PORT)}
-    offsets = set()
-    for first, late, last, disable, enable in rounds:
-        fall = released(log, disable)
-        setting = log.apb[enable].cycle + 1
-        offset = setting - fall
-        offsets.add(offset)
-        flushed = offset >= 0
-        if first not in out or last not in out:
-            bench.problems.append(f"TX_EN from {setting}, C released in {fall}: A or D not sent")
-            continue
-        a_out, d_out = out[first], out[last]
-        earliest = earliest_pick(a_out, pace)
-        if earliest is None or not a_out.first < fall < earliest - 2:
-            bench.problems.append(f"C released in {fall}, not while A left from {a_out.first} "
-                                  f"with its first take after it at {earliest}")
-        if (late in out) == flushed:
-            bench.problems.append(f"TX_EN from {setting}, C released in {fall}: C "
-                                  f"{'sent' if late in out else 'not sent'}, TX_EN was "
-                                  f"{'clear' if flushed else 'set'} in the cycle before")
-        for data, name in ((late, "C"), (last, "D")):
-            if data in out and out[data].first <= a_out.last:
-                bench.problems.append(f"TX_EN from {setting}: {name} started at "
-                                      f"{out[data].first}, before A ended at {a_out.last}")
-        if d_out.first < released_all(log, disable):
-            bench.problems.append(f"TX_EN from {setting}: D left while paused")
-    if offsets != set(ENABLE_OFFSETS):
-        bench.problems.append(f"TX_EN set at {sorted(offsets)} cycles from the release, planned "
-                              f"{list(ENABLE_OFFSETS)}")
+    fall = released(log, disable)
+    setting = log.apb[enable].cycle + 1
+    flushed = setting - fall >= 0
+    if setting - fall != offset:
+        bench.problems.append(f"TX_EN set from {setting}, {setting - fall} cycles from the "
+                              f"release in {fall}, planned {offset}")
+    if first not in out or last not in out:
+        bench.problems.append(f"TX_EN from {setting}, C released in {fall}: A or D not sent")
+        bench.finish()
+        return
+    a_out, d_out = out[first], out[last]
+    earliest = earliest_pick(a_out, pace)
+    if earliest is None or not a_out.first < fall < earliest - 2:
+        bench.problems.append(f"C released in {fall}, not while A left from {a_out.first} "
+                              f"with its first take after it at {earliest}")
+    if (late in out) == flushed:
+        bench.problems.append(f"TX_EN from {setting}, C released in {fall}: C "
+                              f"{'sent' if late in out else 'not sent'}, TX_EN was "
+                              f"{'clear' if flushed else 'set'} in the cycle before")
+    for data, name in ((late, "C"), (last, "D")):
+        if data in out and out[data].first <= a_out.last:
+            bench.problems.append(f"TX_EN from {setting}: {name} started at "
+                                  f"{out[data].first}, before A ended at {a_out.last}")
+    if d_out.first < released_all(log, disable):
+        bench.problems.append(f"TX_EN from {setting}: D left while paused")
     bench.finish()
 
 
