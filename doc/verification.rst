@@ -130,9 +130,9 @@ Test plan
      - every quantum at ``QUANTUM_MIN`` with ten ports at line rate both
        ways, maximum and minimum frames over the six best-effort classes
        and the egress MACs started late, so the round robin turns over
-       backlogged queues, with the egress rate measured per port; writes
-       that leave a field below ``QUANTUM_MIN`` refused, with whole words
-       and byte strobes
+       backlogged queues, with the egress ports taking in step or apart and
+       the egress rate measured per port; writes that leave a field below
+       ``QUANTUM_MIN`` refused, with whole words and byte strobes
    * - ``test_mode.py``
      - ``RED_CTRL.MODE`` written in each cycle of the passage of edge frames
        and redundant copies, for all six changes, with and without the
