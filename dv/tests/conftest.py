@@ -31,6 +31,9 @@ class Bench:
         self.model = TmModel()
         self.log = None
         self.problems = []
+        # RED_CTRL.MODE in the cycle of each frame's first beat, by (port, index)
+        self.frame_mode = {}
+        self.timed = []
 
     # stimulus
 
@@ -80,6 +83,11 @@ class Bench:
         self.stim.ready(port, "on")
         return mark
 
+    def at_log(self, locate, function):
+        """Apply function to the model where locate(log) puts it, as (cycle, order). Order -1
+        goes ahead of the APB writes of that cycle, 1 after the frames ending in it."""
+        self.timed.append((locate, function))
+
     def cycle_of(self, mark):
         return self.log.apb[mark].cycle
 
@@ -119,7 +127,8 @@ class Bench:
         return self.log
 
     def _lossless(self, frame):
-        _, _, cls = self.model.classify(frame.port, frame.data)
+        mode = self.frame_mode.get((frame.port, frame.index))
+        _, _, cls = self.model.classify(frame.port, frame.data, mode)
         return self.model.is_lossless(cls)
 
     def replay(self):
@@ -134,6 +143,12 @@ class Bench:
         for record in log.txq:
             frame = self.stim.frame(record.port, record.index)
             events.append((record.last, 1, record.port, "frame", frame))
+            # A mode write with pready in cycle w applies to first beats from w + 1, so the
+            # mode is sampled ahead of the writes of the first beat's own cycle.
+            events.append((record.first, -1, record.port, "first", frame))
+        for number, (locate, function) in enumerate(self.timed):
+            cycle, order = locate(log)
+            events.append((cycle, order, rm.NUM_PORTS + number, "call", function))
         events.sort(key=lambda item: item[:3])
 
         # frames ending in one cycle go lossless first, then by port
@@ -142,6 +157,14 @@ class Bench:
             event = events[position]
             if event[3] == "apb":
                 self._apply_apb(*event[4])
+                position += 1
+                continue
+            if event[3] == "first":
+                self.frame_mode[(event[4].port, event[4].index)] = self.model.mode()
+                position += 1
+                continue
+            if event[3] == "call":
+                event[4](self.model)
                 position += 1
                 continue
             group = [event[4]]
@@ -170,10 +193,13 @@ class Bench:
         return event
 
     def _apply_frame(self, frame):
+        mode = self.frame_mode.get((frame.port, frame.index))
         if frame.cut_beats:
-            self.model.rx_frame(frame.port, frame.data[: 4 * frame.cut_beats], frame.dest, cut=True)
+            self.model.rx_frame(frame.port, frame.data[: 4 * frame.cut_beats], frame.dest, cut=True,
+                                mode=mode)
             return
-        self.model.rx_frame(frame.port, frame.data, frame.dest, error=frame.error, framing=frame.framing)
+        self.model.rx_frame(frame.port, frame.data, frame.dest, error=frame.error, framing=frame.framing,
+                            mode=mode)
 
     def _apply_apb(self, request, record):
         kind = request[0]
