@@ -138,8 +138,11 @@ Test plan
        ways, maximum and minimum frames over the six best-effort classes
        and the egress MACs started late, so the round robin turns over
        backlogged queues, with the egress ports taking in step or apart and
-       the egress rate measured per port; writes that leave a field below
-       ``QUANTUM_MIN`` refused, with whole words and byte strobes
+       the egress rate measured per port; one best-effort class of 1,533- and
+       1,536-byte frames on ten ports picking in step, with the first beat of
+       every frame checked against the cycle in which the 1 Gb/s MAC asks for
+       it; writes that leave a field below ``QUANTUM_MIN`` refused, with whole
+       words and byte strobes
    * - ``test_mode.py``
      - ``RED_CTRL.MODE`` written in each cycle of the passage of edge frames
        and redundant copies, for all six changes, with and without the
@@ -191,6 +194,16 @@ and the test fails unless the write reached every offset of that range. In
 of cycles after its command, so we know the cycle in which a disabled port can
 take that class's frame, and ``TX_EN`` is set from three cycles before that
 cycle to three after.
+
+The first-beat deadline in ``test_quantum.py`` is worked out from the log
+alone. The test walks each egress line as the 1 Gb/s MAC does, one byte time
+being 0.64 cycles, with 4 bytes of FCS and 20 byte times of preamble and gap
+after each frame. That gives the cycle in which the MAC asks for each next
+first beat, and a frame taken later is late. The walk must also land every
+frame's last beat in the cycle the log shows, so a line that drifts from the
+testbench's own fails the test. The test also needs its worst case to happen.
+The ports must take in step, and at least ten picks must need two passes of
+the round robin while the MAC asks 20 cycles after the pick window opens.
 
 The admission testbench drives ``kf_admit`` as the ingress ports, frame
 pipeline, egress ports and buffer manager would, following the admission

@@ -7,7 +7,7 @@ NUM_CELLS = 2048
 CELL_BYTES = 128
 MIN_LEN = 60
 # Smallest round-robin quantum the registers accept, in bytes
-QUANTUM_MIN = 256
+QUANTUM_MIN = 1024
 # A port takes its next frame once the frames it took before have this many bytes left
 PICK_WINDOW_BYTES = 8
 RX_BYTES_CAP = 2047

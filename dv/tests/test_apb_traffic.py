@@ -340,7 +340,7 @@ def test_back_to_back_dependent_writes(bench):
 
         # One field of a register, then the neighbour port's copy of it
         for port in (0, 8):
-            bench.cfg(rm.port_reg(port, rm.QUANTUM23), 0x0123_0456)
+            bench.cfg(rm.port_reg(port, rm.QUANTUM23), 0x0523_0456)
             pause()
             bench.cfg(rm.port_reg(port, rm.QUANTUM23), 0x0777, 0x3)
             bench.rd(rm.port_reg(port, rm.QUANTUM23))

@@ -262,8 +262,10 @@ def test_quantum_changed_while_backlogged(bench):
     """Quanta of classes 0 to 3 rewritten while their queues are backlogged. The frames
     taken after each write follow its new quanta, those before it the old ones."""
     port, source = 6, 0
-    before = [256, 300, 300, 500, 1536, 1536, 1536, 1536]
-    after = [1500, 800, 800, 2500, 1536, 1536, 1536, 1536]
+    # Weights scaled by four to the legal range. The frames are long, so that the deficits
+    # still run out every turn or two and the order tells the old quanta from the new.
+    before = [1024, 1200, 1200, 2000, 6144, 6144, 6144, 6144]
+    after = [6000, 3200, 3200, 10000, 6144, 6144, 6144, 6144]
     bench.cfg(rm.LOSSLESS, 0)
     for pair, value in enumerate(quantum_registers(before)):
         bench.port_cfg(port, rm.QUANTUM01 + 4 * pair, value)
@@ -273,13 +275,13 @@ def test_quantum_changed_while_backlogged(bench):
     rng.shuffle(order)
     queues = {cls: [] for cls in range(4)}
     for number, cls in enumerate(order):
-        size = rng.choice((200, 450, 700, 1000, 1400))
+        size = rng.choice((1000, 1200, 1400, 1524))
         queues[cls].append(size)
         bench.tx(source, frames.plain(size, source, number, tag=0x1480, vlan=(cls, 10)), 1 << port)
     bench.sync()
     bench.wait(200)
     bench.pause(port, 0)
-    bench.wait(1500)
+    bench.wait(2100)
     written = []
     for pair in range(2):
         bench.port_cfg(port, rm.QUANTUM01 + 4 * pair, quantum_registers(after)[pair])

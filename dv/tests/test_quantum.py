@@ -184,3 +184,161 @@ def test_quantum_below_minimum_refused(bench):
                                   f"{int(record.slverr)}, a field below {rm.QUANTUM_MIN} is "
                                   f"{'refused' if refused else 'taken'}")
     bench.finish()
+
+
+# First-beat deadline of every frame, one best-effort class on ten ports in step
+
+# The egress MAC keeps its line in 1/25 cycle units, as the testbench does: a byte time at
+# 1 Gb/s is 16/25 of a cycle.
+SUBCYCLES = 25
+BYTE_SUBCYCLES = 16
+BEAT_BYTES = 4
+DEADLINE_SIZES = {"short": (1533,), "mixed": (1533, 1536)}
+DEADLINE_FRAMES = 40
+# The window opens with 5 to 8 bytes left, and a MAC asks for the next first beat at the
+# earliest 20 cycles after that
+WINDOW_TO_ASK_MIN = 20
+
+
+def ceil_cycles(subcycles):
+    return -(-subcycles // SUBCYCLES)
+
+
+def line_deadlines(sent):
+    """Walk one port's frames along a 1 Gb/s line that takes each beat as its first byte
+    goes out. For each frame after the first, give (frame, window, asked): the cycle the
+    pick window opened, from the beat that left 5 to 8 bytes of the frame before, and the
+    cycle in which the MAC asked for the first beat. A frame taken after it was asked for
+    is late. Mismatches with the line itself are returned as problems."""
+    problems, deadlines = [], []
+    start = sent[0].first * SUBCYCLES
+    for before, frame in zip(sent, sent[1:]):
+        beats = -(-len(before.data) // BEAT_BYTES)
+        last_due = ceil_cycles(start + (beats - 1) * BEAT_BYTES * BYTE_SUBCYCLES)
+        if before.last != last_due:
+            problems.append(f"frame started at {before.first} ended at {before.last}, the "
+                            f"line took its last beat in {last_due}")
+            start = frame.first * SUBCYCLES
+            continue
+        window = ceil_cycles(start + (beats - 3) * BEAT_BYTES * BYTE_SUBCYCLES) + 1
+        asked = start + (len(before.data) + WIRE_OVERHEAD) * BYTE_SUBCYCLES
+        deadlines.append((frame, window, ceil_cycles(asked)))
+        if frame.first < ceil_cycles(asked):
+            problems.append(f"frame taken at {frame.first}, before the MAC asked in "
+                            f"{ceil_cycles(asked)}")
+        start = asked if frame.first == ceil_cycles(asked) else frame.first * SUBCYCLES
+    return problems, deadlines
+
+
+def drr_passes(sizes, quantum):
+    """Passes without a serve ahead of each take of one backlogged best-effort class, from
+    the round-robin rule, with its deficit starting at 0."""
+    deficit, passes = 0, []
+    for size in sizes:
+        count = 0
+        while deficit <= 0:
+            deficit += quantum
+            count += 1
+        deficit -= size
+        passes.append(count)
+    return passes
+
+
+@pytest.mark.parametrize("sizes, seed", [("short", 1), ("mixed", 2)])
+def test_first_beat_deadline_at_minimum_quantum(bench, sizes, seed):
+    """Ten ports in step, each sending long frames of one best-effort class at the line to
+    its own egress port, every quantum at the minimum. Each port picks its next frame in
+    the same cycle as the others, so their first reads meet in the buffer, and every second
+    or third pick needs two passes of the round robin. The next first beat of every frame
+    must be there by the cycle the 1 Gb/s MAC asks for it, and the egress runs at the
+    line."""
+    rng = random.Random(3200 + seed)
+    bench.cfg(rm.HOLDOFF, 0)
+    bench.cfg(rm.MAX_LEN, 1536)
+    for port in range(rm.NUM_PORTS):
+        for offset in QUANTUM_REGISTERS:
+            bench.port_cfg(port, offset, rm.QUANTUM_MIN | rm.QUANTUM_MIN << 16)
+    for offset in QUANTUM_REGISTERS:
+        bench.rd(rm.port_reg(rng.randrange(rm.NUM_PORTS), offset))
+    bench.wait(400)
+
+    # Untagged frames take the default priority of their port, the same on every port
+    shift = rng.randrange(1, rm.NUM_PORTS)
+    lengths = [rng.choice(DEADLINE_SIZES[sizes]) for _ in range(DEADLINE_FRAMES)]
+    for port in range(rm.NUM_PORTS):
+        bench.stim.ready(port, "off")
+    for index, size in enumerate(lengths):
+        for port in range(rm.NUM_PORTS):
+            data = frames.plain(size, port, index, tag=0x3200 + seed)
+            bench.tx(port, data, 1 << (port + shift) % rm.NUM_PORTS)
+    bench.wait(HOLD_CYCLES)
+    bench.rd(rm.ID)
+    mark = len(bench.apb) - 1
+    for port in range(rm.NUM_PORTS):
+        bench.stim.ready(port, "line")
+    bench.sync()
+    bench.settle()
+    bench.run()
+
+    log = bench.log
+    count = DEADLINE_FRAMES * rm.NUM_PORTS
+    problems, delivered = line_rate_checks(bench, count)
+    low, high = ingress_rates(bench.stim, log, [(port, range(DEADLINE_FRAMES))
+                                                for port in range(rm.NUM_PORTS)])
+    problems += rate_problems(low, high)
+
+    # One best-effort class on every port
+    classes = {record.cls for records in bench.model.expected_records().values()
+               for record in records}
+    if len(classes) != 1 or bench.model.is_lossless(next(iter(classes), 0)):
+        problems.append(f"frames went to classes {sorted(classes)}, not one best-effort class")
+
+    release = log.apb[mark].cycle
+    late, worst, tight, checked = 0, None, 0, 0
+    passes = drr_passes(lengths, rm.QUANTUM_MIN)
+    takes = defaultdict(set)
+    egress_low = 2.0
+    for port in range(rm.NUM_PORTS):
+        sent = [rx for rx in log.rx if rx.port == port and not rx.abort and rx.first > release]
+        if len(sent) != DEADLINE_FRAMES:
+            problems.append(f"port {port} sent {len(sent)} of {DEADLINE_FRAMES} frames after "
+                            f"the release at {release}")
+            continue
+        rate, _ = egress_rate(log, port, release, NEVER)
+        egress_low = min(egress_low, rate)
+        if not 0.999 <= rate <= 1.001:
+            problems.append(f"port {port} sent at {rate:.4f} Gb/s from {sent[0].first} to "
+                            f"{sent[-1].first}")
+
+        # Deadline of every frame after the first
+        line_problems, deadlines = line_deadlines(sent)
+        problems += [f"port {port}: {text}" for text in line_problems]
+        for number, (frame, window, asked) in enumerate(deadlines, 1):
+            checked += 1
+            takes[number].add(window)
+            if passes[number] == 2 and asked - window == WINDOW_TO_ASK_MIN:
+                tight += 1
+            if frame.first > asked:
+                late += 1
+                if worst is None or frame.first - asked > worst[0]:
+                    worst = (frame.first - asked, port, number)
+                problems.append(f"port {port} frame {number} ({len(sent[number - 1].data)} B "
+                                f"before it, {passes[number]} passes): window open in "
+                                f"{window}, MAC asked in {asked}, first beat taken in "
+                                f"{frame.first}")
+
+    # The case needs the ports in step and picks of two passes at the tightest window
+    apart = sorted(number for number, windows in takes.items() if len(windows) != 1)
+    if apart:
+        problems.append(f"ports out of step at frames {apart[:10]}")
+    if tight < rm.NUM_PORTS:
+        problems.append(f"only {tight} picks of two passes with the MAC asking "
+                        f"{WINDOW_TO_ASK_MIN} cycles after the window opened")
+
+    figure(f"quantum_min_deadline_{sizes}{seed}_frames_checked", checked, "frames")
+    figure(f"quantum_min_deadline_{sizes}{seed}_tightest_picks", tight, "picks")
+    figure(f"quantum_min_deadline_{sizes}{seed}_late", late, "frames")
+    figure(f"quantum_min_deadline_{sizes}{seed}_late_max", worst[0] if worst else 0, "cycles")
+    figure(f"quantum_min_deadline_{sizes}{seed}_egress_rate_min", f"{egress_low:.4f}", "Gb/s")
+    bench.problems.extend(problems)
+    bench.finish()

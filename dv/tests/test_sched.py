@@ -38,10 +38,12 @@ def test_strict_priority_released(bench):
 
 def test_dwrr_quanta(bench):
     bench.cfg(rm.LOSSLESS, 0x00)
-    quanta(bench, 5, (700, 3000, 1536, 1536, 256, 1536, 1536, 300))
+    # Weights 700 : 3000 : 1536 : 256 : 300, scaled by four to the legal range, with twice
+    # the frames so that every class still takes several turns
+    quanta(bench, 5, (2800, 12000, 6144, 6144, 1024, 6144, 6144, 1200))
     bench.pause(5, 0xFF)
-    fill(bench, 1, 5, (0, 1, 4, 7), 10, (60, 200, 640, 1100, 1524), seed=2, tag=0x81)
-    fill(bench, 2, 5, (3,), 6, (500,), seed=3, tag=0x82)
+    fill(bench, 1, 5, (0, 1, 4, 7), 20, (60, 200, 640, 1100, 1524), seed=2, tag=0x81)
+    fill(bench, 2, 5, (3,), 12, (500,), seed=3, tag=0x82)
     bench.sync()
     bench.pause(5, 0x00)
     bench.settle()
@@ -64,13 +66,14 @@ def test_saturated_by_tready(bench):
     # A 1,524-byte frame is taken first and stalls on tready, the rest queue behind it.
     port = 6
     bench.cfg(rm.LOSSLESS, 0x60)
-    quanta(bench, port, (1000, 2000, 500, 1536, 1536, 1536, 1536, 800))
+    # Weights 1000 : 2000 : 500 : 1536 : 800, scaled so that the smallest is the minimum
+    quanta(bench, port, (2048, 4096, 1024, 3146, 3146, 3146, 3146, 1638))
     bench.stim.ready(port, "off")
     bench.tx(0, frames.plain(1524, 0, 999, tag=0x84), 1 << port)
     bench.sync()
     bench.wait(200)
     bench.action(lambda model: model.hold(port, True))
-    fill(bench, 1, port, range(8), 5, (60, 333, 900), seed=5, tag=0x85)
+    fill(bench, 1, port, range(8), 10, (60, 333, 900), seed=5, tag=0x85)
     bench.sync()
     bench.release(port)
     bench.settle()
