@@ -269,18 +269,32 @@ live entry, so the select is an AND-OR over the 16 ways.
 
 The operation one slot older (call it Y) is applied in the verdict, in
 c + 4, while Y sits in p6. Y changed one entry or cleared some expired ways,
-so the verdict corrects the compare's bits instead of comparing again:
+so the verdict corrects the compare's bits instead of comparing again. It
+takes three steps in this order, whatever X's key.
 
-* If X has Y's key, the only entry X can hit is the one Y left, in Y's place
-  (a way or a stash slot). It is a hit when Y did not remove it and it is
-  live at X's tick. Its sent mask is Y's plus Y's commit mask, and that
-  entry, with the commit mask ORed in, is X's base entry.
-* Otherwise Y's entry is no hit for X. Where Y's change covers ways of X's
-  rows, those ways take the validity and liveness of Y's entry at X's tick,
-  which matters for the insert choice and for a sweep. An entry write is live
-  unless it removed its entry, and a sweep's cleared ways are never live.
-  When Y removed a stash entry, dropped the stash head on a full append or
-  popped an expired head, X's stash hits above that slot move down by one.
+1. Where Y's change covers ways of X's rows, those ways lose their key match
+   and take the validity and liveness at X's tick of the entry Y wrote
+   there. That entry is live when it is valid and its age at X's tick is at
+   most F. An entry that Y removed therefore counts as free, and so does an
+   entry that Y hit in the last tick of its forget time when a tick falls
+   between Y and X. A sweep's cleared ways are never live. These bits decide
+   X's insert choice and, for a sweep, the ways it clears.
+2. When Y removed a stash entry, dropped the stash head on a full append or
+   popped an expired head, X's stash hit on that slot is cleared, and X's
+   hits on the slots above it move down by one. The top slot then has no
+   hit.
+3. If X has Y's key, all of X's hits are replaced by the entry Y left, in
+   Y's place (a way or a stash slot). It is a hit when it is live at X's
+   tick, which step 1 has already worked out. Its sent mask is Y's plus Y's
+   commit mask, and that entry, with the commit mask ORed in, is X's base
+   entry. If X has another key, Y's entry is no hit for X.
+
+For example, in PRP mode key K sits in way 3 of set 9 of sub-table 0, every
+other candidate way of K is live and the stash is full. Copy B of K is
+accepted in c and removes K. A further lookup X of K accepted in c + 2
+compares on the RAM data and finds way 3 live and matching. Step 1 makes
+way 3 free, and step 3 finds no hit because Y removed the entry, so X
+inserts into way 3 and no stash entry is dropped.
 
 X's base entry is the entry it will update. It is Y's entry when X has Y's
 key, the stash entry at the corrected slot (read in p4, after Y's stash
@@ -367,6 +381,16 @@ entry has arrived = both. When B was accepted in PRP mode it is removed
 in c + 6 in the p9 change, and B from c + 8 on in the RAM. When A went to
 the stash, B finds the entry in A's stash slot instead, in the same cycles.
 
+**A full append dropping the slot that the next lookup hit.** Slot 0 holds
+K (live, arrived A) and slot 1 holds K1. Y, a miss on K2 with every
+candidate set full, is accepted in c and drops slot 0 in c + 5, where K1
+moves down to slot 0. Copy B of K, accepted in c + 2, compares in c + 5
+before Y's update and hits slot 0. Its verdict in c + 6 clears that hit,
+so the copy is a miss and is delivered, as it would be had Y been applied
+first. Had the slot index been kept, the copy would have taken K1's entry,
+been discarded falsely and marked K1 as arrived on both links. A PRP
+removal of slot 0 by Y with a hit of X on slot 1 moves X's hit to slot 0.
+
 **A stash overflow meeting a sweep.** The stash changes in p5 only, and one
 operation issues per slot, so two stash changes never fall in one cycle.
 
@@ -430,6 +454,13 @@ hits never restamp, expired stash entries always sit at the head, and a sweep
 operation removes the head when it has expired. ``o_stash_used`` can
 therefore include a few expired entries until the sweep reaches them.
 
+Only the slots below the fill level hold entries. A slot at or above it
+takes no part in the compare, the head check of a pop, the overflow check
+or a commit, and its flops are never cleared. A removal leaves a copy of
+the old top entry one slot above the new fill level, and reset clears only
+the fill level. So nothing from before a reset can hit afterwards, although
+the tick count restarts at 0 and an old entry's stamp may look live again.
+
 The stash changes in two steps. The update stage (p5) appends, removes or
 rewrites the entry, and the commit stage (p6) ORs the commit mask into the
 sent bits of the entry it left. Steps of different operations never fall in
@@ -458,8 +489,8 @@ Reset and init
 --------------
 
 Reset clears all control state: the tick counter, slot state, pipeline valid
-bits, stash fill level and own FIFO. The RAM rows are not reset. After reset
-the unit writes zero rows, with an all-ones write mask, to all ``SETS`` rows
+bits, stash fill level and own FIFO. The RAM rows and the stash entries are
+not reset. After reset the unit writes zero rows, with an all-ones write mask, to all ``SETS`` rows
 of the four RAMs, one row per cycle, and ``o_init_done``, ``o_lkp_ready`` and ``o_own_ready`` stay low until
 then. ``o_init_done`` and ``o_lkp_ready`` rise in the same cycle, so a lookup
 can be accepted in the first cycle after init.
@@ -514,9 +545,10 @@ model              scope
                    no unexpected message, no deadlock.
 ``ddt_pipe.m``     The pipeline of this note cycle by cycle, with the slot
                    rules, the forced sweep, one-entry changes forwarded per
-                   way from p7 and p9 into the compare and from p6 into the
-                   verdict, masked RAM writes, the sweep's cleared ways, the
-                   stash and its two-step update, an own post and PRP
+                   way from p7 and p9 into the compare, the compare's bits
+                   corrected in the verdict by the change in p6 in the three
+                   steps above, masked RAM writes, the sweep's cleared ways,
+                   the stash and its two-step update, an own post and PRP
                    removal. Every result is checked against a reference that
                    applies operations in order. It also checks that no key
                    has two live entries, that the stash stays packed and
@@ -529,16 +561,22 @@ model              size run                                      result
 =================  ============================================  ==================
 ``ddt_msgs.m``     one frame in flight, 2 sequence numbers per   642,072 states,
                    source, F = 1 tick, 4 stamps                  no error
-``ddt_pipe.m``     1 sub-table of one two-way set, 1 stash       9,640,328 states,
-                   entry, 4 keys, 3 lookups, 1 own post,         no error
-                   3 ticks, F = 1 tick, 4 stamps
+``ddt_pipe.m``     1 sub-table of one two-way set, 2 stash       9,837,841 states,
+                   entries, 5 keys, 3 ticks, F = 1 tick,         no error
+                   4 stamps, from an empty table 3 lookups and
+                   1 own post, from a full table 2 lookups
 =================  ============================================  ==================
 
 Both models were also run with a rule broken on purpose, and each failure was
 reported. In the pipe model, a sweep that leaves the change in p6 out of its
 verdict clears an entry inserted one slot earlier and gives a missed live
 entry, and a compare that leaves out the p7 change gives an own frame that
-is not removed. Removing HSR entries once both links have delivered, as in
+is not removed. A verdict that keeps a stash hit on the slot the older
+operation dropped takes the base entry of another key, one that skips the
+way correction when the keys are equal leaves two live entries for one
+key, and one that counts the older operation's entry as live because it is
+valid gives a false discard. Removing HSR entries once both links have
+delivered, as in
 PRP, gives a duplicate at the edge in the message model.
 
 What the models leave out:
@@ -549,20 +587,23 @@ What the models leave out:
   all a later frame with the same key can meet. The sweep rate is modelled as
   a guard that holds the tick back until an expired entry is cleared, which
   stands for the configuration rule.
-* The pipe model reduces the sent mask to the edge ports, uses one
-  sub-table with one two-way set, a one-entry stash and a one-entry post
-  queue, and bounds each run to three lookups, one post and three ticks. All
-  keys share the one row, so two ways of one row are written by operations
-  one slot apart, but the insert choice between sub-tables and the set index
-  compare of the forwarding are not exercised. The mode is fixed for a run,
-  so a mode change between two lookups is not modelled. With one stash entry its stash
-  order check is trivial, so stash order and overflow order are covered by
-  the unit testbench instead. Larger sizes (a two-entry stash, four or five
-  lookups) ran past five minutes and were cut. Its compare and verdict lay
-  each change over the ways it covers and search the result, where the RTL
-  compares the two forwarded entries once and corrects the compare's bits in
-  the verdict, so that correction is covered by the unit testbench and the
-  formal harness only.
+* The pipe model reduces the sent mask to the edge ports and uses one
+  sub-table with one two-way set, a two-entry stash and a one-entry post
+  queue. A run starts from an empty table with three lookups, one post and
+  three ticks, or from a table whose two ways and two stash slots hold live
+  entries of four keys, with two lookups of any of the five keys, no post
+  and three ticks. That is enough for a full append or a PRP removal to
+  shift the stash under a hit one slot younger, and for a removal followed
+  by a lookup of the same key. A run of three lookups and the post from
+  the full table was stopped at 15 million states, still growing, and cut.
+  All keys share the one row, so two ways of one row are written by operations
+  one slot apart, but the insert choice between sub-tables and the set
+  index compare of the forwarding are not exercised. The mode is fixed for
+  a run, so a mode change between two lookups is not modelled. The compare
+  lays the p7 and p9 changes over the rows before it compares, where the
+  RTL compares the two forwarded entries once and picks the results per
+  way. The model clears a stash slot when it leaves the fill level, so old
+  entries above the fill level are covered by the unit testbench only.
 
 The unit testbench (``dv/unit/ddt/tb_ddt.sv``) drives the full-size table
 against a reference model written from the rules above, with its own
@@ -574,16 +615,26 @@ F + 1 ticks, no restamp, sequence wrap, copy A dropped, circulating HSR
 copies, own frames, stash fill and overflow, 75% occupancy with random keys,
 six lockstep sources with neighbouring MACs, lookups racing the sweep,
 random traffic in both modes, and reset in mid-traffic with a lookup in the
-first cycle after init. It also runs the exactly-once checker of the formal
-harness as concurrent assertions.
+first cycle after init. With every candidate set and the stash full it
+also drives the cases of the verdict's three steps one slot apart: a PRP
+removal and a further lookup of the same key, a full append dropping the
+stash slot that the next lookup hit, and a removal from stash slot 0 with
+a hit on slot 1. It checks old entries left above the fill level after
+removals, reset with a full stash and lookups in flight while the tick
+count stays 0, sweeps of an empty stash after reset, and an HSR hit in the
+last tick of the forget time followed by an insert into the same sets in
+the first slot of the next tick. Each of these fails when the rule it
+covers is broken in the RTL. It also runs the exactly-once checker of the
+formal harness as concurrent assertions.
 
 The formal harness (``dv/formal/ddt``) is a bounded proof at two sets per
 sub-table and a two-entry stash, with one tick per cycle and F from 1 to 4.
 Two copies of one frame arrive on opposite interlinks at any skew inside the
 forget time, among any other traffic and own posts with other keys.
 Admission keeps all of the second copy and all or nothing of the first, and
-other copies get any subset. The RAM contents start arbitrary, so the init
-sweep is part of the proof. The proof assumes that the stash never overflows.
+other copies get any subset. The RAM contents and the stash entries start
+arbitrary, so the init sweep and the reset of the fill level are part of
+the proof. The proof assumes that the stash never overflows.
 The RTL's own concurrent assertions are left out of the proof
 (``SYNTHESIS`` is defined) because the prover reads only single-expression
 properties.

@@ -1036,6 +1036,203 @@ module tb_ddt;
     check(outcome[tag].dest == EDGE && !outcome[tag].dup, "entry survived the reset");
   endtask
 
+  // Colliding keys in every way and stash slot, all from link A
+  task automatic fill_collide(input key_t base, input int count);
+    find_colliding(base, count);
+    for (int i = 0; i < SUBTABLES * WAYS + STASH; i++) begin
+      void'(lookup(collide[i][63:16], collide[i][15:0], LINK_A, EDGE));
+    end
+    wait_idle();
+    check(stash_used == 6'(STASH), $sformatf("stash holds %0d after the fill", stash_used));
+    check_stash();
+  endtask
+
+  // Two lookups one slot apart, taken after an idle table
+  task automatic lookup_pair(input key_t first, input bit first_link, input key_t second,
+                             input bit second_link, output int tag_first, output int tag_second);
+    tag_first  = lookup(first[63:16], first[15:0], first_link, ask(first_link));
+    tag_second = lookup(second[63:16], second[15:0], second_link, ask(second_link));
+    wait_idle();
+    check(outcome[tag_second].accepted - outcome[tag_first].accepted == 2, $sformatf(
+          "lookups %0d cycles apart, not one slot",
+          outcome[tag_second].accepted - outcome[tag_first].accepted
+          ));
+  endtask
+
+  // PRP removal of a key in a way, then a further lookup of that key one
+  // slot later, all candidate sets and the stash full. The freed way must
+  // take the new entry, so no stash entry is dropped.
+  task automatic test_removal_refill();
+    key_t key;
+    int   tag_remove;
+    int   tag_again;
+    configure(MODE_PRP, 1000, 200);
+    reset_dut(3);
+    wait_init();
+    fill_collide(64'h0A1B_2C3D_4E5F_0101, SUBTABLES * WAYS + STASH);
+    key = collide[3];
+    check(!model[key].in_stash, "removal case: key not in a way");
+
+    lookup_pair(key, LINK_B, key, LINK_A, tag_remove, tag_again);
+    check(!model[key].in_stash, "removal case: model used the stash");
+    check(model_overflows == 0, "removal case: model dropped a stash entry");
+    check(!outcome[tag_again].dup && (outcome[tag_again].dest == EDGE),
+          "removal case: further copy not delivered");
+    check_stash();
+  endtask
+
+  // A full append drops stash slot 0 while the next lookup, one slot later,
+  // has already matched that slot. The hit goes with the entry, so the copy
+  // is a miss, and the entry that moved into slot 0 is not taken for it.
+  task automatic test_stash_drop_hit();
+    key_t head;
+    key_t second;
+    key_t extra;
+    int   tag_append;
+    int   tag_head;
+    int   tag;
+    configure(MODE_PRP, 1000, 200);
+    reset_dut(3);
+    wait_init();
+    fill_collide(64'h0A1B_2C3D_4E5F_0202, SUBTABLES * WAYS + STASH + 1);
+    head   = collide[SUBTABLES*WAYS];
+    second = collide[SUBTABLES*WAYS+1];
+    extra  = collide[SUBTABLES*WAYS+STASH];
+    check(stash_keys[0] == head && stash_keys[1] == second, "drop case: stash order");
+
+    lookup_pair(extra, LINK_A, head, LINK_B, tag_append, tag_head);
+    check(model_overflows == 2, $sformatf("drop case: model dropped %0d entries", model_overflows));
+    check(!outcome[tag_head].dup && (outcome[tag_head].dest == EDGE),
+          "drop case: copy of the dropped entry not delivered");
+    check_stash();
+
+    // the entry that moved into slot 0 was dropped by the second append
+    tag = lookup(second[63:16], second[15:0], LINK_B, EDGE);
+    wait_idle();
+    check(!outcome[tag].dup, "drop case: dropped entry still hit");
+
+    // PRP removal of slot 0, then a hit on slot 1 one slot later
+    head   = stash_keys[0];
+    second = stash_keys[1];
+    lookup_pair(head, LINK_B, second, LINK_B, tag_head, tag);
+    check(outcome[tag].dup && (outcome[tag].dest == '0), "removal shift: hit lost");
+    check_stash();
+  endtask
+
+  // Stash slots at or above the fill level hold old entries that must never
+  // hit: after removals, after reset and on a sweep of an empty stash.
+  task automatic test_stash_fill_level();
+    key_t last;
+    key_t keys [$];
+    int   tags [$];
+    configure(MODE_PRP, 1000, 200);
+    reset_dut(3);
+    wait_init();
+    fill_collide(64'h0A1B_2C3D_4E5F_0303, SUBTABLES * WAYS + STASH);
+    last = collide[SUBTABLES*WAYS+STASH-1];
+
+    // a removal below the top leaves a copy of the top entry above the
+    // fill level, the removal of the top entry a second one
+    void'(lookup(collide[SUBTABLES*WAYS+5][63:16], collide[SUBTABLES*WAYS+5][15:0], LINK_B, EDGE));
+    wait_idle();
+    void'(lookup(last[63:16], last[15:0], LINK_B, EDGE));
+    wait_idle();
+    check(int'(stash_used) == STASH - 2, $sformatf("stash holds %0d after removals", stash_used));
+    tags.push_back(lookup(last[63:16], last[15:0], LINK_A, EDGE));
+    wait_idle();
+    check(!outcome[tags[0]].dup, "removed top entry hit above the fill level");
+    check_stash();
+
+    // Reset with a full stash and lookups in flight. The tick stays 0, so
+    // every old entry would still be live.
+    configure(MODE_PRP, 1_000_000, 200);
+    reset_dut(3);
+    wait_init();
+    fill_collide(64'h0A1B_2C3D_4E5F_0303, SUBTABLES * WAYS + STASH);
+    for (int i = 0; i < 8; i++) begin
+      key_t key;
+      key = collide[SUBTABLES*WAYS+i];
+      void'(lookup(key[63:16], key[15:0], LINK_B, EDGE));
+    end
+    run(7);
+    reset_dut(3);
+    wait_init();
+    tags = {};
+    for (int i = SUBTABLES * WAYS + STASH - 1; i >= 0; i--) begin
+      tags.push_back(lookup(collide[i][63:16], collide[i][15:0], LINK_B, EDGE));
+    end
+    wait_idle();
+    foreach (tags[i]) begin
+      check(!outcome[tags[i]].dup && (outcome[tags[i]].dest == EDGE), $sformatf(
+            "entry from before reset hit (lookup %0d)", i));
+    end
+    check_stash();
+
+    // Reset again with short ticks. The old head has expired by the end of
+    // the init sweep, and the sweep must not pop an empty stash.
+    configure(MODE_PRP, 16, 2);
+    reset_dut(3);
+    wait_init();
+    run(200);
+    check(stash_used == '0, $sformatf("empty stash holds %0d after sweeps", stash_used));
+    keys = {collide[0], collide[SUBTABLES*WAYS], last};
+    tags = {};
+    foreach (keys[i]) tags.push_back(lookup(keys[i][63:16], keys[i][15:0], LINK_A, EDGE));
+    wait_idle();
+    foreach (tags[i]) begin
+      check(!outcome[tags[i]].dup, "old entry hit after reset with short ticks");
+    end
+    check_stash();
+  endtask
+
+  // HSR hit on an entry in the last tick of its forget time, then an insert
+  // of another key into the same full sets in the first slot of the next
+  // tick. The hit entry has expired for the insert, which takes its way.
+  task automatic test_hit_at_forget();
+    localparam int TICKS = 64;
+    localparam int FORGET = 4;
+    key_t   first;
+    key_t   fresh;
+    longint start;
+    longint edge_cycle;
+    int     tag_hit;
+    int     tag_insert;
+    configure(MODE_HSR, TICKS, FORGET);
+    reset_dut(3);
+    wait_init();
+    find_colliding(64'h0A1B_2C3D_4E5F_0404, SUBTABLES * WAYS + 1);
+    first   = collide[0];
+    fresh   = collide[SUBTABLES*WAYS];
+
+    tag_hit = lookup(first[63:16], first[15:0], LINK_A, ask(LINK_A));
+    wait_idle();
+    start = outcome[tag_hit].tick;
+    while (tb_tick < start + 1) step();
+    for (int i = 1; i < SUBTABLES * WAYS; i++) begin
+      void'(lookup(collide[i][63:16], collide[i][15:0], LINK_A, ask(LINK_A)));
+    end
+    wait_idle();
+    check(model_stash_live(tb_tick) == 0, "forget case: sets not filled");
+
+    while (tb_tick < start + FORGET) step();
+    edge_cycle = cycle + TICKS;
+    tag_hit = lookup(first[63:16], first[15:0], LINK_B, ask(LINK_B), '1, edge_cycle - 2 - cycle);
+    tag_insert = lookup(fresh[63:16], fresh[15:0], LINK_A, ask(LINK_A));
+    wait_idle();
+    check(outcome[tag_insert].accepted - outcome[tag_hit].accepted == 2,
+          "forget case: not one slot");
+    check(outcome[tag_hit].tick == start + FORGET && outcome[tag_insert].tick == start + FORGET + 1,
+          $sformatf(
+          "forget case: ticks %0d and %0d from %0d",
+          outcome[tag_hit].tick,
+          outcome[tag_insert].tick,
+          start
+          ));
+    check(outcome[tag_hit].dup, "forget case: entry not hit in its last tick");
+    check(!model[fresh].in_stash, "forget case: model used the stash");
+    check_stash();
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1078,6 +1275,10 @@ module tb_ddt;
     reset_dut(3);
     wait_init();
     test_occupancy();
+    test_removal_refill();
+    test_stash_drop_hit();
+    test_stash_fill_level();
+    test_hit_at_forget();
 
     check(sweep_meets > 0, "no sweep met a lookup write in flight");
     $display("tb_ddt: sweep met an in-flight lookup write %0d times", sweep_meets);
