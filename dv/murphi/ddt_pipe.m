@@ -3,13 +3,14 @@
 const
   SUBS: 1;             -- sub-tables, one set each, so every key collides
   WAYS: 2;
-  STASH: 1;
-  KEYS: 4;
+  STASH: 2;
+  KEYS: 5;
   F: 1;                -- forget time in ticks
   STAMPS: 4;
   GAP: 4;              -- the sweep gets at least one slot in GAP
   LOOKUPS: 3;          -- lookups the frame pipeline offers in one run
   POSTS: 1;            -- own posts offered in one run
+  FULL_LOOKUPS: 2;     -- lookups in a run from a full table, with no post
   TICKS: 3;            -- ticks in one run, enough for an entry to expire
 
 type
@@ -39,8 +40,10 @@ type
 
   ways_t: array [sub_t] of array [way_t] of boolean;
 
-  -- rows are held from the read to the verdict only, and the entry to
-  -- update from the verdict to the update stage
+  stash_bits_t: array [slot_t] of boolean;
+
+  -- rows are held from the read to the compare, the compare's bits to the
+  -- verdict, and the entry to update from the verdict to the update stage
   op_t: record
     valid: boolean;
     kind: kind_t;
@@ -48,6 +51,11 @@ type
     link: link_t;
     tick: stamp_t;
     rows: rows_t;
+    live: ways_t;
+    match: ways_t;
+    stale: ways_t;
+    smatch: stash_bits_t;
+    hentry: entry_t;
     hit: boolean;
     loc: loc_t;
     sub: sub_t;
@@ -60,6 +68,8 @@ type
     -- set when the change is formed in S5
     removed: boolean;
     kslot: slot_t;
+    shift: boolean;
+    shift_from: slot_t;
     ways: ways_t;
     entry: entry_t;
   end;
@@ -158,6 +168,8 @@ begin
     return;
   endif;
   o.removed := false;
+  o.shift := false;
+  undefine o.shift_from;
   for t: sub_t do
     for w: way_t do
       o.ways[t][w] := false;
@@ -177,6 +189,8 @@ begin
       end;
       clear_entry(next_stash[STASH - 1]);
       next_count := stash_count - 1;
+      o.shift := true;
+      o.shift_from := 0;
     endif;
     return;
   endif;
@@ -212,11 +226,14 @@ begin
     clear_entry(e);
   endif;
 
+  -- a stash op writes no way but still carries its entry to the next op
+  o.entry := e;
   if o.loc = L_RAM then
     o.ways[o.sub][o.way] := true;
-    o.entry := e;
   elsif o.hit then
     if remove then
+      o.shift := true;
+      o.shift_from := o.slot;
       for i: slot_t do
         if i >= o.slot & i < STASH - 1 then
           next_stash[i] := stash[i + 1];
@@ -231,6 +248,8 @@ begin
   else
     -- a full stash evicts its oldest entry
     if stash_count = STASH then
+      o.shift := true;
+      o.shift_from := 0;
       for i: slot_t do
         if i < STASH - 1 then
           next_stash[i] := stash[i + 1];
@@ -295,78 +314,176 @@ begin
   end;
 end;
 
--- compare stage: changes written after the read, from S9 and S7
-procedure forward(var o: op_t);
+-- Compare stage: the changes from S9 and S7 replace the ways they cover,
+-- then every way and every stash slot below the fill level is compared.
+-- The stash is read before the op in S5 changes it.
+procedure compare(var o: op_t);
 begin
   if !o.valid then
     return;
   endif;
   overlay(o, s9);
   overlay(o, s7);
+  clear_entry(o.hentry);
+  for t: sub_t do
+    for w: way_t do
+      o.live[t][w] := live_at(o.rows[t][w], o.tick);
+      o.stale[t][w] := o.rows[t][w].valid & !o.live[t][w];
+      o.match[t][w] := false;
+      if o.kind != SWEEP & o.live[t][w] then
+        if o.rows[t][w].key = o.key then
+          o.match[t][w] := true;
+          o.hentry := o.rows[t][w];
+        endif;
+      endif;
+    end;
+  end;
+  for i: slot_t do
+    o.smatch[i] := false;
+    if o.kind != SWEEP & i < stash_count then
+      if live_at(stash[i], o.tick) then
+        o.smatch[i] := stash[i].key = o.key;
+      endif;
+    endif;
+  end;
+  undefine o.rows;
 end;
 
--- verdict stage: the change of the op in S6, hit search, insert choice,
--- ways the sweep clears, entry to update
-procedure verdict(var o: op_t; w6: write_t; view: array [slot_t] of entry_t;
-                  view_count: count_t);
+procedure drop_bits(var o: op_t);
+begin
+  undefine o.live;
+  undefine o.match;
+  undefine o.stale;
+  undefine o.smatch;
+  undefine o.hentry;
+end;
+
+-- Verdict stage: the change of the op in S6 (y) corrects the compare's
+-- bits in three steps, with no second compare. Then the first hit, the
+-- insert choice or the ways a sweep clears.
+procedure verdict(var o: op_t; y: op_t; kept: boolean;
+                  view: array [slot_t] of entry_t);
 var
   best: 0..WAYS;
   used: 0..WAYS;
   found: boolean;
+  hits: 0..SUBS * WAYS + STASH;
+  ylive: boolean;
+  same: boolean;
+  yentry: entry_t;
 begin
   if !o.valid then
     return;
   endif;
 
-  overlay(o, w6);
-
-  if o.kind = SWEEP then
+  -- ways y covers take the validity and liveness of y's entry at our tick
+  ylive := false;
+  if y.valid then
+    if y.kind != SWEEP then
+      ylive := live_at(y.entry, o.tick);
+    endif;
     for t: sub_t do
       for w: way_t do
-        o.expired[t][w] := o.rows[t][w].valid & !live_at(o.rows[t][w], o.tick);
+        if y.ways[t][w] then
+          o.live[t][w] := ylive;
+          o.match[t][w] := false;
+          o.stale[t][w] := y.kind != SWEEP & y.entry.valid & !ylive;
+        endif;
       end;
     end;
-    undefine o.rows;
+  endif;
+
+  -- a hit on the slot y removed, dropped or popped is gone, hits above it
+  -- move down by one
+  if y.valid & y.shift then
+    for i: slot_t do
+      if i >= y.shift_from then
+        if i < STASH - 1 then
+          o.smatch[i] := o.smatch[i + 1];
+        else
+          o.smatch[i] := false;
+        endif;
+      endif;
+    end;
+  endif;
+
+  if o.kind = SWEEP then
+    o.expired := o.stale;
+    drop_bits(o);
     return;
   endif;
 
-  -- hit search
+  -- y's key: the only entry to hit is the one y left, in y's place
+  same := false;
+  if y.valid & y.kind != SWEEP then
+    same := y.key = o.key;
+  endif;
+  if same then
+    yentry := y.entry;
+    if y.kind = LOOKUP & yentry.valid then
+      yentry.sent := yentry.sent | kept;
+    endif;
+    for t: sub_t do
+      for w: way_t do
+        o.match[t][w] := false;
+      end;
+    end;
+    for i: slot_t do
+      o.smatch[i] := false;
+    end;
+    if ylive then
+      if y.loc = L_RAM then
+        o.match[y.sub][y.way] := true;
+      else
+        o.smatch[y.kslot] := true;
+      endif;
+    endif;
+  endif;
+
+  -- first hit, sets before the stash
   o.hit := false;
+  hits := 0;
   for t: sub_t do
     for w: way_t do
-      if live_at(o.rows[t][w], o.tick) & o.rows[t][w].key = o.key then
-        if o.hit then
-          error "two live entries for one key";
+      if o.match[t][w] then
+        hits := hits + 1;
+        if !o.hit then
+          o.hit := true;
+          o.loc := L_RAM;
+          o.sub := t;
+          o.way := w;
         endif;
-        o.hit := true;
-        o.loc := L_RAM;
-        o.sub := t;
-        o.way := w;
       endif;
     end;
   end;
   for i: slot_t do
-    if i < view_count then
-      if live_at(view[i], o.tick) & view[i].key = o.key then
-        if o.hit then
-          error "two live entries for one key";
-        endif;
+    if o.smatch[i] then
+      hits := hits + 1;
+      if !o.hit then
         o.hit := true;
         o.loc := L_STASH;
         o.slot := i;
       endif;
     endif;
   end;
+  if hits > 1 then
+    error "two live entries for one key";
+  endif;
 
   if o.hit then
-    if o.loc = L_RAM then
-      o.base := o.rows[o.sub][o.way];
+    if same then
+      o.base := yentry;
+    elsif o.loc = L_RAM then
+      o.base := o.hentry;
     else
       o.base := view[o.slot];
     endif;
+    if !(o.base.valid & o.base.key = o.key) then
+      error "base entry of another key";
+    endif;
     o.own := o.base.own;
     o.dest := !o.own & !o.base.sent;
-    undefine o.rows;
+    drop_bits(o);
     return;
   endif;
 
@@ -378,7 +495,7 @@ begin
     used := 0;
     found := false;
     for w: way_t do
-      if live_at(o.rows[t][w], o.tick) then
+      if o.live[t][w] then
         used := used + 1;
       endif;
     end;
@@ -387,7 +504,7 @@ begin
       o.loc := L_RAM;
       o.sub := t;
       for w: way_t do
-        if !found & !live_at(o.rows[t][w], o.tick) then
+        if !found & !o.live[t][w] then
           found := true;
           o.way := w;
         endif;
@@ -397,11 +514,16 @@ begin
   if best = WAYS then
     o.loc := L_STASH;
   endif;
-  undefine o.rows;
+  drop_bits(o);
 end;
 
-ruleset prp: boolean do
+-- A run starts from an empty table, or from one whose ways and stash slots
+-- all hold live entries of different keys that came in on link A
+ruleset prp: boolean; full: boolean do
   startstate "reset and init sweep done"
+  var
+    placed: 0..SUBS * WAYS + STASH;
+    e: entry_t;
   begin
     for t: sub_t do
       for w: way_t do
@@ -432,10 +554,39 @@ ruleset prp: boolean do
     for k: key_t do
       clear_ref(ref[k]);
     end;
-    lookups_left := LOOKUPS;
-    posts_left := POSTS;
+    lookups_left := full ? FULL_LOOKUPS : LOOKUPS;
+    posts_left := full ? 0 : POSTS;
     ticks_left := TICKS;
     mode_prp := prp;
+
+    -- earlier traffic, all written back
+    if full then
+      placed := 0;
+      for k: key_t do
+        if placed < SUBS * WAYS + STASH then
+          e.valid := true;
+          e.own := false;
+          e.key := k;
+          e.arrived[0] := true;
+          e.arrived[1] := false;
+          e.sent := true;
+          e.stamp := 0;
+          if placed < SUBS * WAYS then
+            ram[placed / WAYS][placed % WAYS] := e;
+          else
+            stash[placed - SUBS * WAYS] := e;
+          endif;
+          ref[k].valid := true;
+          ref[k].own := false;
+          ref[k].arrived[0] := true;
+          ref[k].arrived[1] := false;
+          ref[k].sent := true;
+          ref[k].stamp := 0;
+          placed := placed + 1;
+        endif;
+      end;
+      stash_count := STASH;
+    endif;
   end;
 end;
 
@@ -550,10 +701,10 @@ ruleset kept: boolean; tick_now: boolean do
     next_count := stash_count;
     merge(s6, kept, w6, next_stash);
     next_s5 := s4;
-    verdict(next_s5, w6, next_stash, next_count);
+    verdict(next_s5, s6, kept, next_stash);
     form(s5, mode_prp, next_stash, next_count);
     next_s4 := s3;
-    forward(next_s4);
+    compare(next_s4);
 
     -- RAM port: a read in S1, a write in S8, never both
     if s1.valid & s8.valid then
