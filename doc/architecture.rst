@@ -91,7 +91,12 @@ Path of a frame
    following the link RAM at each cell boundary, and releases the frame after
    its last word. Only a lossless frame taken by an idle port marks its reads
    lossless, because a busy port cannot start a frame before the one in
-   progress ends. The last release brings the count to zero and the free
+   progress ends. The last word of a frame is read only when its release has
+   room in an eight-entry FIFO in the reader. The free engine returns a chain
+   one cell every three cycles, so when ten ports end long frames together
+   their releases can wait about a hundred cycles. A two-entry FIFO then held
+   back the last word of the short frames sent meanwhile, and the MAC saw a
+   gap inside the frame. The last release brings the count to zero and the free
    engine walks the chain back onto the free lists.
 
 Redundancy mode of a frame

@@ -81,7 +81,11 @@ module kf_egr_read
     output logic o_early_word
 );
 
-  localparam int REL_FIFO_DEPTH = 2;
+  // Releases can wait about a hundred cycles behind the free engine's walks
+  // when every port ends a long frame at once. The last word of a frame is read
+  // only with room for its release, so the FIFO covers the short frames sent
+  // meanwhile.
+  localparam int REL_FIFO_DEPTH = 8;
   localparam int REL_COUNT_W = $clog2(REL_FIFO_DEPTH + 1);
   localparam int CELL_IDX_W = FRAME_WORDS_W - WORD_IDX_W;
 
@@ -130,6 +134,7 @@ module kf_egr_read
   logic                            ready_r;
   logic                            ready_nxt;
   logic                            tx_en_r;
+  logic                            tx_en_take_r;
   logic                            info_valid_r;
   logic                            info_valid_nxt;
   deq_info_t                       info_r;
@@ -217,9 +222,11 @@ module kf_egr_read
     // A busy port cannot start the frame before the one in progress ends, so
     // only an idle port's lossless frame reads ahead of the best-effort ones.
     head_urgent = i_head_lossless && i_port_idle;
-    // The take is flushed by the TX_EN that also set its ready. With the live
-    // bit, a port enabled again would send a frame taken outside the window.
-    head_flush = !tx_en_r;
+    // The take is flushed by the TX_EN that also set its ready, from the cycle
+    // before the take. The head comes one cycle after the take, so that TX_EN
+    // is two flops old here. A younger one would send a frame taken outside the
+    // window when the port is enabled in the cycle of the take.
+    head_flush = !tx_en_take_r;
 
     // The metadata response can start the active frame in its own cycle. Its
     // plan is then pushed one cycle later from the captured metadata, to keep
@@ -470,6 +477,7 @@ module kf_egr_read
       pend_meta_r       <= '0;
       ready_r           <= 1'b0;
       tx_en_r           <= 1'b1;
+      tx_en_take_r      <= 1'b1;
       info_valid_r      <= 1'b0;
       info_r            <= '0;
       act_valid_r       <= 1'b0;
@@ -496,6 +504,7 @@ module kf_egr_read
       pend_meta_r       <= pend_meta_nxt;
       ready_r           <= ready_nxt;
       tx_en_r           <= i_cfg.port[PORT].tx_en;
+      tx_en_take_r      <= tx_en_r;
       info_valid_r      <= info_valid_nxt;
       info_r            <= info_nxt;
       act_valid_r       <= act_valid_nxt;
