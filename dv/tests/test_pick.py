@@ -469,8 +469,10 @@ WRITE_EFFECT = 4
 def test_enable_meets_take(bench, pace, offset):
     """Port 1 has taken A and is stopped, with C (class 2) and D (class 3) queued behind it,
     both paused. TX_EN is cleared and the MAC starts pulling A. While A leaves, the pause of
-    C's class falls in cycle p, so a disabled port takes C in p. A PORT_CTRL write sets TX_EN
-    from cycle p + offset. C is flushed when TX_EN was still clear in cycle p - 1.
+    C's class falls in cycle p. C's class has never been served, so its deficit is 0 and the
+    round robin needs one pass before it serves it: a disabled port takes C in p + 1. A
+    PORT_CTRL write sets TX_EN from cycle p + offset. C is flushed when TX_EN was still clear
+    in cycle p, the cycle before the take.
     Otherwise the port was enabled, waits for A's last 8 bytes and sends C. D's class is
     released later, and D is sent after A."""
     setup(bench)
@@ -506,7 +508,8 @@ def test_enable_meets_take(bench, pace, offset):
     out = {rx.data: rx for rx in sent_frames(log, PORT)}
     fall = released(log, disable)
     setting = log.apb[enable].cycle + 1
-    flushed = setting - fall >= 0
+    # one pass, so the take is in fall + 1
+    flushed = setting - fall >= 1
     if setting - fall != offset:
         bench.problems.append(f"TX_EN set from {setting}, {setting - fall} cycles from the "
                               f"release in {fall}, planned {offset}")

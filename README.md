@@ -123,12 +123,6 @@ column is the requirement.
 
 ## Known issues
 
-- `test_pick.py::test_enable_meets_take` fails at offset 0 (TX_EN set from
-  the cycle in which the pause of C's class falls). The test expects C to be
-  taken in that cycle and flushed, but the class has a deficit of 0 there, so
-  the round robin takes C one cycle later, when TX_EN was already set in the
-  cycle before the take. The specification then has C wait for the window
-  and be sent, which is what the design does.
 - `make pnr` has not passed. The unit constraints now time the ports against
   a port clock whose latency is the unit's own mean insertion delay at the
   fast corner (`doc/layout.rst`). With them, clock tree synthesis left
