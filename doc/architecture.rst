@@ -77,7 +77,13 @@ Path of a frame
    best-effort pick. Its port holds the descriptor until the cycle after the
    table took the lookup, so a lossless pick may take the place of a
    best-effort frame that is still waiting, and that frame is picked again
-   later. From the take register every descriptor follows the same
+   later. An edge frame in HSR mode bound for an interlink will post an own
+   entry to the table after admission, so the merge picks it only while the
+   pipeline holds a credit for the table's own post FIFO. The credit is spent
+   at the pick and comes back when the table pops the post, or at the
+   decision when the frame is not kept for an interlink. Without a credit the
+   frame waits at its port with its age kept, and other frames are picked.
+   From the take register every descriptor follows the same
    fixed-length pipe of ``DDT_LKP_LAT + 2`` cycles, so no frame overtakes
    another once it has left the take register. Admission decides per
    destination, then the table
@@ -121,7 +127,8 @@ it into the frame metadata (``meta_t.mode``) of every kept frame.
      - HSR tag and PRP trailer recognition
    * - ``kf_eof_merge``
      - ``desc_t.mode``
-     - whether an interlink frame looks up the table
+     - whether an interlink frame looks up the table, and whether an edge
+       frame needs an own post credit
    * - ``kf_ddt``
      - ``o_lkp_mode`` of ``kf_eof_pipe``, valid with the lookup and carried
        with the operation to the table write

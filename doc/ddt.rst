@@ -16,9 +16,9 @@ or adjacent cycles behave as if they had come one after the other.
 Ports
 -----
 
-``NUM_PORTS`` is 10. The frame pipeline drives the lookup and commit ports,
-the egress editor posts own frames, and the register block supplies the
-configuration and takes the statistics.
+``NUM_PORTS`` is 10. The frame pipeline drives the lookup, commit and own
+post ports, and the register block supplies the configuration and takes the
+statistics.
 
 ==================  =====  ===========  ==============================================
 port                dir    width        meaning
@@ -48,6 +48,7 @@ port                dir    width        meaning
 ``o_own_ready``     out    1            own post queue has room
 ``i_own_sa``        in     48           source MAC of the own frame
 ``i_own_seq``       in     16           sequence number of the own frame
+``o_own_credit``    out    1            one own post popped from the queue
 ``o_evt_overflow``  out    1            live stash entry evicted
 ``o_stash_used``    out    6            stash fill level
 ==================  =====  ===========  ==============================================
@@ -236,8 +237,15 @@ next slot is the sweep's and ``o_lkp_ready`` stays low in it. A lookup
 therefore waits at most three cycles for a slot, and lookups can use up to
 three slots in four (30 M operations a second against the 4.5 M needed).
 
-Own posts go into a four-entry FIFO. ``o_own_ready`` is low while the FIFO is
-full and during the init sweep.
+Own posts go into a FIFO of ``DDT_OWN_DEPTH`` (8) entries, popped in slots no
+lookup wants. ``o_own_ready`` is low while the FIFO is full and during the init
+sweep, and ``i_own_valid`` with its key is held until the cycle of
+``o_own_ready``. The sender must never present a post while the FIFO is full,
+which we check with an assertion, so the queue runs on credits. The frame
+pipeline starts with ``DDT_OWN_DEPTH`` credits after reset and spends one for
+every frame that may post. Every pop returns one as a one-cycle pulse on
+``o_own_credit``, driven from a flop in the cycle after the pop. A post
+therefore always finds room and is taken in the cycle it is presented.
 
 Forwarding
 ----------

@@ -41,6 +41,7 @@ package kf_tm_pkg;
   localparam int DDT_WAYS = 4;
   localparam int DDT_STASH = 32;
   localparam int DDT_LKP_LAT = 5;
+  localparam int DDT_OWN_DEPTH = 8;
   localparam int DDT_SWEEP_SPAN = 8 * DDT_SETS;
   localparam int SEQ_W = 16;
   localparam int MAC_W = 48;

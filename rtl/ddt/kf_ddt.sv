@@ -45,6 +45,7 @@ module kf_ddt
     output logic                      o_own_ready,
     input  mac_t                      i_own_sa,
     input  seq_t                      i_own_seq,
+    output logic                      o_own_credit,
     // statistics
     output logic                      o_evt_overflow,
     output logic      [          5:0] o_stash_used
@@ -158,6 +159,7 @@ module kf_ddt
       .o_own_ready  (o_own_ready),
       .i_own_sa     (i_own_sa),
       .i_own_seq    (i_own_seq),
+      .o_own_credit (o_own_credit),
       .o_op_valid   (issue_op.valid),
       .o_op_kind    (issue_op.kind),
       .o_op_mode    (issue_op.mode),

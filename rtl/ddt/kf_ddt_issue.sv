@@ -37,6 +37,7 @@ module kf_ddt_issue
     output logic                                 o_own_ready,
     input  mac_t                                 i_own_sa,
     input  seq_t                                 i_own_seq,
+    output logic                                 o_own_credit,
     // operation issued in this cycle
     output logic                                 o_op_valid,
     output op_kind_t                             o_op_kind,
@@ -52,7 +53,7 @@ module kf_ddt_issue
   localparam int TICK_CNT_W = 24;
   localparam int SWEEP_GAP = 4;
   localparam int GAP_W = $clog2(SWEEP_GAP);
-  localparam int OWN_FIFO_DEPTH = 4;
+  localparam int OWN_FIFO_DEPTH = DDT_OWN_DEPTH;
 
   typedef logic [IDX_W-1:0] idx_t;
 
@@ -111,6 +112,7 @@ module kf_ddt_issue
   logic own_fifo_full;
   key_t own_fifo_data;
   logic [$clog2(OWN_FIFO_DEPTH+1)-1:0] own_fifo_count;
+  logic own_credit_r;
 
   kf_fifo #(
       .WIDTH($bits(key_t)),
@@ -226,6 +228,7 @@ module kf_ddt_issue
       gap_r <= '0;
       lkp_ready_r <= 1'b0;
       sweep_row_r <= '0;
+      own_credit_r <= 1'b0;
     end else begin
       tick_cnt_r <= tick_cnt_nxt;
       tick_r <= tick_nxt;
@@ -237,6 +240,7 @@ module kf_ddt_issue
       gap_r <= gap_nxt;
       lkp_ready_r <= lkp_ready_nxt;
       sweep_row_r <= sweep_row_nxt;
+      own_credit_r <= own_fifo_pop;
     end
   end
 
@@ -247,6 +251,9 @@ module kf_ddt_issue
   assign o_init_row = init_row_r;
   assign o_init_done = done_r;
   assign o_lkp_ready = lkp_ready_r;
+
+  // Every popped post returns one credit to the frame pipeline
+  assign o_own_credit = own_credit_r;
 
 `ifndef SYNTHESIS
   logic unused_ok;
@@ -259,6 +266,13 @@ module kf_ddt_issue
     (o_lkp_ready || o_own_ready) |-> o_init_done);
   a_sweep_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) forced && slot |-> take_sweep);
+
+  // The sender holds a credit for every post, so the FIFO is never full
+  // when a post arrives
+  a_own_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_own_valid |-> !own_fifo_full);
+  a_own_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_own_valid |-> o_own_ready);
 `endif
 
 endmodule

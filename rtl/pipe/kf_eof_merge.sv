@@ -5,7 +5,9 @@
 // flop, in the cycle after the pick, or for a frame that looks up the table,
 // in the cycle after the table took the lookup. Until then the port holds the
 // descriptor, so a lossless pick can take the place of a best-effort frame
-// that is still waiting for the table.
+// that is still waiting for the table. A frame that will post an own entry
+// is not picked while the pipeline holds no credit for the table's own post
+// FIFO, and it keeps its age while it waits.
 module kf_eof_merge
   import kf_tm_pkg::*;
 #(
@@ -19,6 +21,7 @@ module kf_eof_merge
     input logic i_fin_ready,
     input logic i_take_ready,
     input logic i_take_ready_lossless,
+    input logic i_post_credit,
 
     // Ports whose lookup waits in the take register, and those it leaves
     input logic [NUM_PORTS-1:0] i_held,
@@ -30,10 +33,13 @@ module kf_eof_merge
 
     output logic  o_take_valid,
     output logic  o_take_lookup,
+    output logic  o_take_post,
     output desc_t o_take_desc
 );
 
   localparam int LINK_A = NUM_PORTS - 2;
+  localparam int LINK_B = NUM_PORTS - 1;
+  localparam logic [NUM_PORTS-1:0] LINK_MASK = (NUM_PORTS)'((1 << LINK_A) | (1 << LINK_B));
   localparam int INDEX_W = $clog2(NUM_PORTS);
   localparam int DESC_W = $bits(desc_t);
 
@@ -50,10 +56,12 @@ module kf_eof_merge
   matrix_t                                ahead_nxt;
 
   logic    [NUM_PORTS-1:0]                offered;
+  logic    [NUM_PORTS-1:0]                post;
+  logic    [NUM_PORTS-1:0]                eligible;
   logic    [NUM_PORTS-1:0]                arrive;
   logic    [NUM_PORTS-1:0]                lookup;
   logic    [NUM_PORTS-1:0]                lossless;
-  logic    [NUM_PORTS-1:0]                offered_lossless;
+  logic    [NUM_PORTS-1:0]                eligible_lossless;
   logic                                   any_lossless;
   logic                                   take_allowed;
   logic    [NUM_PORTS-1:0]                choice;
@@ -83,6 +91,8 @@ module kf_eof_merge
       lookup[p] = (p >= LINK_A) && (i_desc[p].drop == DROP_NONE) &&
           (((i_desc[p].red == RED_HSR) && (i_desc[p].mode == MODE_HSR)) ||
            ((i_desc[p].red == RED_PRP) && (i_desc[p].mode == MODE_PRP)));
+      post[p] = (p < LINK_A) && (i_desc[p].drop == DROP_NONE) && (i_desc[p].mode == MODE_HSR) &&
+          ((i_desc[p].dest & LINK_MASK) != '0);
       lossless[p] = i_desc[p].lossless;
     end
   end
@@ -94,8 +104,9 @@ module kf_eof_merge
   // waiting. The updated matrix is used at once, so a new arrival competes in
   // its first cycle.
   always_comb begin
-    offered = i_desc_valid & ~ready_r & ~i_held;
-    arrive  = offered & ~waiting_r;
+    offered  = i_desc_valid & ~ready_r & ~i_held;
+    eligible = offered & ~(post &{NUM_PORTS{!i_post_credit}});
+    arrive   = offered & ~waiting_r;
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int j = 0; j < NUM_PORTS; j++) begin
         if (i == j) begin
@@ -124,20 +135,20 @@ module kf_eof_merge
       end
     end
 
-    offered_lossless = offered & lossless;
+    eligible_lossless = eligible & lossless;
     for (int i = 0; i < NUM_PORTS; i++) begin
-      choice_any[i]      = offered[i];
-      choice_lossless[i] = offered_lossless[i];
+      choice_any[i]      = eligible[i];
+      choice_lossless[i] = eligible_lossless[i];
       for (int j = 0; j < NUM_PORTS; j++) begin
-        if (offered[j] && beats[j][i]) begin
+        if (eligible[j] && beats[j][i]) begin
           choice_any[i] = 1'b0;
         end
-        if (offered_lossless[j] && beats[j][i]) begin
+        if (eligible_lossless[j] && beats[j][i]) begin
           choice_lossless[i] = 1'b0;
         end
       end
     end
-    any_lossless = (offered_lossless != '0);
+    any_lossless = (eligible_lossless != '0);
     choice       = any_lossless ? choice_lossless : choice_any;
     take_allowed = i_fin_ready && (any_lossless ? i_take_ready_lossless : i_take_ready);
     grant        = choice & {NUM_PORTS{take_allowed}};
@@ -147,11 +158,13 @@ module kf_eof_merge
   always_comb begin
     take_bits     = '0;
     o_take_lookup = 1'b0;
+    o_take_post   = 1'b0;
     for (int i = 0; i < NUM_PORTS; i++) begin
       take_bits     = take_bits | ({DESC_W{choice[i]}} & i_desc[i]);
       o_take_lookup = o_take_lookup | (choice[i] && lookup[i]);
+      o_take_post   = o_take_post | (choice[i] && post[i]);
     end
-    o_take_valid = (offered != '0) && take_allowed;
+    o_take_valid = (eligible != '0) && take_allowed;
     o_take_desc  = desc_t'(take_bits);
     waiting_nxt  = offered & ~grant;
     ready_nxt    = (grant & ~lookup) | i_release;
@@ -186,10 +199,14 @@ module kf_eof_merge
 
   a_grant_when_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   ((offered != '0) && i_fin_ready && i_take_ready) |-> o_take_valid);
+                   ((eligible != '0) && i_fin_ready && i_take_ready) |-> o_take_valid);
 
   a_grant_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant & ~offered) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant & ~eligible) == '0);
+
+  a_post_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (o_take_valid && o_take_post) |-> i_post_credit);
 
   a_take_fin_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_take_valid |-> i_fin_ready);
@@ -201,7 +218,7 @@ module kf_eof_merge
 
   a_lossless_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (o_take_valid && !o_take_desc.lossless) |-> ((offered & lossless) == '0));
+                   (o_take_valid && !o_take_desc.lossless) |-> ((eligible & lossless) == '0));
 
   a_release_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_release & ~i_held) == '0);

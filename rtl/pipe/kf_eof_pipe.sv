@@ -37,6 +37,7 @@ module kf_eof_pipe
     input  logic       i_own_ready,
     output mac_t       o_own_sa,
     output seq_t       o_own_seq,
+    input  logic       i_own_credit,
 
     // Admission end-of-frame decision
     output logic       o_eod_valid,
@@ -70,16 +71,21 @@ module kf_eof_pipe
   localparam port_t LINK_A_PORT = port_t'(LINK_A);
   localparam port_t LINK_B_PORT = port_t'(LINK_B);
   localparam port_mask_t LINK_MASK = port_mask_t'((1 << LINK_A) | (1 << LINK_B));
+  localparam int CREDIT_W = $clog2(DDT_OWN_DEPTH + 1);
+
+  typedef logic [CREDIT_W-1:0] credit_t;
 
   // Descriptor on its way to the table result
   typedef struct packed {
     logic  lookup;
+    logic  post;
     desc_t desc;
   } stage_t;
 
   // Descriptor waiting for the admission answer
   typedef struct packed {
     logic       lookup;
+    logic       post;
     logic       eod;
     logic       dup;
     logic       own;
@@ -89,6 +95,7 @@ module kf_eof_pipe
 
   logic                         pick_valid;
   logic                         pick_lookup;
+  logic                         pick_post;
   desc_t                        pick_desc;
   logic                         take_valid_r;
   logic                         take_valid_nxt;
@@ -137,6 +144,12 @@ module kf_eof_pipe
   logic                         own_post_r;
   mac_t                         own_sa_r;
   seq_t                         own_seq_r;
+  credit_t                      credit_r;
+  credit_t                      credit_nxt;
+  logic                         credit_ok_r;
+  logic                         credit_ok_nxt;
+  logic                         credit_take;
+  logic                         credit_back;
 
   // Merge
   kf_eof_merge #(
@@ -147,6 +160,7 @@ module kf_eof_pipe
       .i_fin_ready          (i_fin_ready),
       .i_take_ready         (take_ready),
       .i_take_ready_lossless(take_ready_lossless),
+      .i_post_credit        (credit_ok_r),
       .i_held               (take_held),
       .i_release            (take_release),
       .i_desc_valid         (i_desc_valid),
@@ -154,6 +168,7 @@ module kf_eof_pipe
       .i_desc               (i_desc),
       .o_take_valid         (pick_valid),
       .o_take_lookup        (pick_lookup),
+      .o_take_post          (pick_post),
       .o_take_desc          (pick_desc)
   );
 
@@ -172,6 +187,7 @@ module kf_eof_pipe
     take_nxt            = take_r;
     if (pick_valid) begin
       take_nxt.lookup = pick_lookup;
+      take_nxt.post   = pick_post;
       take_nxt.desc   = pick_desc;
     end
 
@@ -226,6 +242,7 @@ module kf_eof_pipe
     decide_valid_nxt   = result_valid;
     held_off           = holdoff_active_r && (result.desc.mode != MODE_OFF);
     decide_nxt.lookup  = result.lookup;
+    decide_nxt.post    = result.post;
     decide_nxt.dup     = 1'b0;
     decide_nxt.own     = 1'b0;
     decide_nxt.removed = '0;
@@ -276,10 +293,10 @@ module kf_eof_pipe
   end
 
   // Table commit and own-frame post
-  // The post leaves from a flop and waits there until the table takes it. A
-  // newer post overwrites one the table has not taken yet rather than
-  // stalling the pipe. That frame is still delivered, and its copy that comes
-  // back around the ring is then treated like a frame from another node.
+  // The post leaves from a flop, and the table takes it in that cycle. Every
+  // frame that may post holds a credit from its pick on, so the own post
+  // FIFO always has room. A frame that does not post after all (admission
+  // or hold-off kept it off the interlinks) returns its credit here.
   always_comb begin
     o_cmt_valid  = decide_valid_r && decide_r.lookup;
     o_cmt_kept   = keep;
@@ -287,6 +304,17 @@ module kf_eof_pipe
     o_own_valid  = own_post_r;
     o_own_sa     = own_sa_r;
     o_own_seq    = own_seq_r;
+  end
+
+  // Own post credits
+  // The credit flag is a flop so the merge select sees no adder. It also
+  // waits for the table ready, which stays low through the init sweep.
+  always_comb begin
+    credit_take = pick_valid && pick_post;
+    credit_back = decide_valid_r && decide_r.post && !own_post_nxt;
+    credit_nxt    = credit_r - credit_t'(credit_take) + credit_t'(credit_back) +
+        credit_t'(i_own_credit);
+    credit_ok_nxt = (credit_nxt != '0) && i_own_ready;
   end
 
   // Queues, metadata and reference count
@@ -354,6 +382,8 @@ module kf_eof_pipe
       holdoff_active_r  <= 1'b0;
       node_seq_r        <= '0;
       own_post_r        <= 1'b0;
+      credit_r          <= credit_t'(DDT_OWN_DEPTH);
+      credit_ok_r       <= 1'b0;
       rx_evt_r          <= '0;
       dest_drop_r       <= '0;
     end else begin
@@ -365,6 +395,8 @@ module kf_eof_pipe
       holdoff_active_r  <= holdoff_active;
       node_seq_r        <= node_seq_nxt;
       own_post_r        <= own_post_nxt || (own_post_r && !i_own_ready);
+      credit_r          <= credit_nxt;
+      credit_ok_r       <= credit_ok_nxt;
       rx_evt_r          <= rx_evt_nxt;
       dest_drop_r       <= dest_drop_nxt;
     end
@@ -427,6 +459,35 @@ module kf_eof_pipe
 
   a_kept_stored :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_enq_valid |-> o_fin_valid);
+
+  // Own posts
+  int posts_in_flight;
+
+  always_comb begin
+    posts_in_flight = int'(take_valid_r && take_r.post) + int'(decide_valid_r && decide_r.post) +
+        int'(own_post_r);
+    for (int s = 0; s < DDT_LKP_LAT; s++) begin
+      posts_in_flight = posts_in_flight + int'(stage_valid_r[s] && stage_r[s].post);
+    end
+  end
+
+  a_post_claimed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) own_post_nxt |-> decide_r.post);
+
+  a_post_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_own_valid |-> i_own_ready);
+
+  a_post_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (own_post_r && !i_own_ready) |-> !own_post_nxt);
+
+  // A post holder is never a lookup, so it never waits in the take register
+  a_post_no_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_wait |-> !take_r.post);
+
+  a_credit_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (32'(credit_r) + posts_in_flight) <= DDT_OWN_DEPTH);
 `endif
 
 endmodule

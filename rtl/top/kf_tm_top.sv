@@ -82,6 +82,7 @@ module kf_tm_top
   port_mask_t                                    cmt_kept;
   logic                                          own_valid;
   logic                                          own_ready;
+  logic                                          own_credit;
   mac_t                                          own_sa;
   seq_t                                          own_seq;
   logic                                          ddt_tick;
@@ -294,6 +295,7 @@ module kf_tm_top
       .i_own_ready    (own_ready),
       .o_own_sa       (own_sa),
       .o_own_seq      (own_seq),
+      .i_own_credit   (own_credit),
       .o_eod_valid    (eod_valid),
       .o_eod_desc     (eod_desc),
       .i_eod_keep     (eod_keep),
@@ -339,6 +341,7 @@ module kf_tm_top
       .o_own_ready   (own_ready),
       .i_own_sa      (own_sa),
       .i_own_seq     (own_seq),
+      .o_own_credit  (own_credit),
       .o_evt_overflow(evt_overflow),
       .o_stash_used  (stash_used)
   );
