@@ -346,16 +346,16 @@ leaves the other copy free to be delivered.
   interlink, an entry for its (SA, sequence number) is posted as an own
   entry. A copy that matches it is removed entirely and counted in
   ``OWN_REMOVED``. Every such frame posts exactly one entry, and no post is
-  ever lost, whatever the traffic. The posts queue for the table in 8 entries,
+  lost, whatever the traffic. The posts queue for the table in 8 entries,
   and an edge frame in HSR mode with an interlink among its destinations is
   taken from its port only while that queue has room for it and for every
   post still ahead of it. Otherwise the frame waits at its port, and frames
   of other ports that post nothing are taken ahead of it, lossless frames
   first. Frames of one port are never reordered. Such frames also wait
-  through the table clear after reset. The queue drains one post per free
-  table slot, so eight frames ending in the same cycle with the queue empty
-  never wait, and a longer burst at the full stream rate can. While the queue has room, the
-  wait adds no cycle to any frame.
+  through the table clear after reset. While the queue has room, no frame
+  waits for it. The queue drains one post per free table slot, so eight
+  frames ending in the same cycle with the queue empty never wait, and a
+  longer burst at the full stream rate can.
 * **Aging.** A tick occurs every ``DDT_TICK`` cycles. A new ``DDT_TICK`` value
   may apply to the tick period in progress or from the next one. The table is
   swept for expired entries, one row at a time, so that every row is visited
