@@ -85,6 +85,7 @@ module ddt_formal
       .i_cmt_kept    (cmt_kept),
       .i_own_valid   (i_own_valid),
       .o_own_ready   (own_ready),
+      .o_own_credit  (),
       .i_own_sa      (i_own_sa),
       .i_own_seq     (i_own_seq),
       .o_evt_overflow(overflow),

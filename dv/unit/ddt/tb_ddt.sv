@@ -77,6 +77,7 @@ module tb_ddt;
       .i_cmt_kept    (cmt_kept),
       .i_own_valid   (own_valid),
       .o_own_ready   (own_ready),
+      .o_own_credit  (),
       .i_own_sa      (own_sa),
       .i_own_seq     (own_seq),
       .o_evt_overflow(evt_overflow),
