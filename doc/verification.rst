@@ -228,6 +228,11 @@ their candidate sets, in the same cycle or up to three cycles apart, while
 their entries expire. It also resets the block inside a pair of copies on
 both interlinks, after which every key is new again, ``STASH_USED`` fills to
 the level that the insert policy gives and no overflow is counted.
+In ``test_own.py`` all eight edge ports send frames to both interlinks in HSR
+mode, ending in one cycle round after round at full stream rate and at line
+rate while both interlinks bring in frames of other nodes, and every frame
+that left on an interlink then comes back on the other one, where each copy
+of an edge frame must be removed as an own frame.
 
 Coverage and cover points
 -------------------------
