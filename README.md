@@ -168,15 +168,6 @@ column is the requirement.
   still use the 2,736-cycle partner delay.
 - With a MAC that takes a beat every cycle, the pick window leaves a gap of
   about 5 to 7 cycles between frames. Line rate holds.
-- `test_pick.py` assumes a pick window of 16 bytes where the specification
-  gives 8, so its earliest-pick checks are looser than the rule. No test
-  sets `TX_EN` in the exact cycle of a take while another frame is leaving;
-  an assertion covers that race.
-- In HSR mode, own-frame posts are lost when the eight edge ports enqueue frames
-  for the interlinks in one cycle, round after round. In `test_own.py` 50 of
-  the 96 edge frames at full stream rate and 19 of 96 at line rate had no own
-  entry, so both their returning copies were delivered to every edge port and
-  forwarded to the other interlink.
 - The waived mutants m25 and m35 add a loop pass past the end of a vector.
   m25 is equivalent at the ports but not inside its module. m35 reads a bit
   past the grant vector, which reads as zero in simulation and is undefined
