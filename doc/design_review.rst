@@ -351,3 +351,91 @@ follow.
        ``HEAD_PAIR`` 68 still covers it.
      - ``test_pfc.py::test_headroom_reset_values``,
        ``test_pfc.py::test_headroom_limit``
+
+Duplicate discard table with one-entry writes
+---------------------------------------------
+
+The table now writes only the entry an operation changes, through the RAM
+write mask, and its forwarding registers hold one change each. A reviewer
+who had no part in the change read the requirements, the duplicate discard
+design note and the specification (no RTL) and worked these cases through
+the note cycle by cycle: an insert into a way that a sweep is clearing, two
+operations one slot apart writing different ways of one row, a commit mask
+arriving after a younger operation changed another way of the row, reset in
+mid-pipeline, both copies in the same and adjacent cycles into a shared row,
+and a stash overflow meeting a sweep. Those came out correct. The findings
+were places where the note allowed a wrong reading, or where the
+specification and the note disagreed. In the first four the RTL already
+did the right thing, and the note now states it. The reviewer also found
+the own-frame post handshake unstated. In the RTL a newer post overwrote one
+the table had not taken, and a new top-level test showed the loss, so that
+row is a design fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Every candidate set and the stash are full. A PRP copy B removes its
+       key's entry in a way, and a further lookup of that key one slot later
+       treats the way as still live, so it appends to the stash and evicts a
+       live entry.
+     - low
+     - The verdict applies the older operation's change to the ways it
+       covers before the key test, for every key. The note gives the
+       verdict as three ordered steps.
+     - ``tb_ddt`` (``test_removal_refill``)
+   * - A full append drops the stash head that the next lookup hit in its
+       compare. Keeping the hit index would give that lookup the entry that
+       moved down into the slot.
+     - low
+     - A hit on a slot the older operation removed, dropped or popped is
+       replaced by the hit on the slot above it, and the top slot has none.
+     - ``tb_ddt`` (``test_stash_drop_hit``)
+   * - Stash slots at or above the fill level keep old entries after a
+       removal or a reset. Qualified by their valid bit only, they would
+       give two hits for one key, or an entry from before a reset.
+     - low
+     - Only slots below the fill level take part in the compare, the pop
+       and the overflow. The proof starts the stash flops arbitrary.
+     - ``tb_ddt`` (``test_stash_fill_level``),
+       ``test_ddt.py::test_reset_redundant``
+   * - The note gave two rules for the liveness of a way the older operation
+       hit. Taken as valid alone, an entry hit in the last tick of its forget
+       time stays uncleared and comes back to life when its stamp wraps.
+     - low
+     - One rule: valid, and age at the younger operation's tick at most
+       ``DDT_FORGET``.
+     - ``tb_ddt`` (``test_hit_at_forget``)
+   * - The specification called ``STASH_USED`` the live stash entries and
+       counted every eviction as an overflow, where the table counts its
+       fill level and drops an expired head without a count.
+     - medium
+     - The specification now states the fill level and counts only live
+       entries evicted.
+     - ``tb_ddt`` (``test_stash_sweep``),
+       ``test_ddt.py::test_copies_shared_row``
+   * - Eight edge frames kept for the interlinks end in one cycle in HSR
+       mode. Their own-frame posts reach the table faster than it takes
+       them, and a newer post overwrote one not yet taken. That frame's
+       copies come back around the ring with no own entry and are delivered
+       to the edge ports.
+     - high
+     - The table's own-post FIFO is 8 deep and returns a credit for every
+       post it takes. The frame pipeline picks a frame that could post only
+       while it holds a credit, so no post waits or is overwritten. Other
+       frames pass it, lossless first, and one port's frames keep their
+       order.
+     - ``test_own.py::test_own_post_burst`` (failed before the change: 50 of
+       96 own entries missing at the full stream rate)
+   * - The Murphi pipeline model had one way per set and a one-entry stash,
+       so two operations writing different ways of one row, the verdict's
+       correction per way and the stash slot shift could not occur in it.
+     - medium
+     - The model has one sub-table of one two-way set and a two-entry
+       stash, and applies the verdict's steps as written. A run from a full
+       table with three lookups did not finish and was cut to two.
+     - ``make model`` (``ddt_pipe``)
