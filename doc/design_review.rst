@@ -317,8 +317,13 @@ follow.
        the round robin needs many turns after the window opens, one a cycle,
        and a port fed at line rate falls behind.
      - medium
-     - Not fixed. Listed in the known issues.
-     - none
+     - The register block refuses quanta below 1,024 bytes
+       (``QUANTUM_MIN``). The specification derives the figure from the
+       window, the gap and the read wait of ten ports taking together. The
+       line-rate test with ten ports in step also showed short frames
+       stalling behind a full release FIFO, which is now 8 deep.
+     - ``test_quantum.py`` (line rate at the minimum, first-beat deadline,
+       refused writes)
    * - A port flushes a frame with ``TX_EN`` clear and is enabled again.
        Read literally, the window never opens again.
      - medium
@@ -339,8 +344,9 @@ follow.
        mode write meeting a frame between its parse and the pipeline has no
        stated outcome.
      - low
-     - Not fixed. Listed in the known issues.
-     - none
+     - Every frame is handled in the mode of its first beat, carried in the
+       descriptor and the metadata to the table and the egress edit.
+     - ``test_mode.py::test_mode_write_meets_frame``
    * - The README and the specification disagreed in places, and the
        response delay counts our frame in progress as 1,538 byte times where
        preamble and gap make it 1,558.

@@ -40,9 +40,13 @@ duplicate discard table handles HSR and PRP.
   XOFF and XON, a per-port class-to-priority map, interlinks that never pause.
 - Duplicate discard for PRP and HSR: four hashed sub-tables of 256 four-way
   sets and a 32-entry stash, exactly one delivery for copies in the same or
-  adjacent cycles, aging, own-frame removal, hold-off after reset.
+  adjacent cycles, aging, own-frame removal, hold-off after reset. Every
+  operation writes only the entry it changes, through the SRAM bit mask.
+- Every frame is handled wholly in the redundancy mode of its first beat,
+  so a `RED_CTRL.MODE` write never splits a frame.
 - Strict priority for lossless classes and deficit round robin with byte
-  quanta below them, pause per queue, flush of a disabled port. A port
+  quanta of at least 1,024 below them, pause per queue, flush of a disabled
+  port. A port
   takes its next frame only in the last 8 bytes of the frame it sends, so a
   lossless frame waits behind at most one frame.
 - Egress editing: 802.1Q keep, tag, strip and PCP remark, HSR tag and PRP
