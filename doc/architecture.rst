@@ -296,13 +296,20 @@ testbench holds the RTL to.
    * - Word writes of both banks waiting in their flops in cycle t, with no
        read kept on either bank
      - One write of each bank picked in t, two readies in t + 1
+   * - Two or more lossless word writes of one bank waiting in their flops in
+       cycle t, no write of the other bank waiting, and room in the holding
+       buffer
+     - One picked by the bank's own lane and one into its holding buffer in
+       t, two readies in t + 1
    * - Word read with ``ready`` in cycle r
      - Uses its bank in cycle r. Response flag and data in r + 3
    * - Metadata or link read with ``ready`` in cycle r
      - Response flag and data in r + 2
    * - Word write with ``ready`` in cycle r
      - Uses its bank in r + 1 and is written at the end of that cycle, so it
-       is seen by every read whose ready comes later
+       is seen by every read whose ready comes later. A write taken into the
+       holding buffer is written later, and no read of its word is picked
+       before then, so the same holds for it
    * - Metadata write, or allocation grant that writes a link, in cycle t
      - Seen by every read of that cell with ``ready`` in t + 1 or later
    * - Release with ``ready`` in cycle r that leaves the count at zero
@@ -364,6 +371,41 @@ lossless writes and best-effort reads both want one bank, the reads get at
 least one of every three cycles of that bank. When only best-effort traffic
 wants a bank, reads and writes alternate on it. With no read waiting, both
 banks write in every cycle.
+
+One lane a cycle is not enough when many lossless frames end together with
+their last words in one bank. Each bank therefore has a holding buffer of
+eight lossless words in flops, filled through the other bank's lane. In a
+cycle in which the other lane picks nothing (its bank has no write of a port
+waiting, or is kept for a read with no lossless write waiting), a lossless
+write of the bank that the bank's own lane did not pick is picked for the
+buffer, round robin. It uses the other
+lane's grant and data flops, gets its ready like any write, and is placed at
+the buffer's tail in the next cycle. The buffer is written into its bank in
+order by drains, which are slot writes of the bank's own lane:
+
+#. A bank that is not kept for a read drains when no lossless write of a
+   port can take its lane. A drain goes ahead of best-effort writes of
+   ports.
+#. A drain is urgent when the buffer is full or a read waits for a held
+   word. It then goes ahead of lossless writes of ports too, and counts as
+   a lossless write in rule 2 above. Other drains do not count there.
+#. A best-effort read is not put off for lossless writes while they can go
+   into the buffer instead, which is when the other bank has no write of a
+   port waiting, the buffer has room and no drain is urgent.
+
+Every word read and write request is compared with the eight entries and
+with the word on its way in. A read of a held word is not picked until its
+word has been drained. It keeps no bank either, so it never blocks the
+drain it waits for, and rule 1 applies to the oldest lossless read that is
+not held. When a held read is let go in the same cycle and is older, it is
+picked instead. A write of a held word, which happens when a cell is freed
+and handed out again before its old word was drained, does not go to the
+bank directly. A lossless one may follow the old word through the buffer,
+which keeps their order, and a best-effort one waits for the drain. For
+example, when ten lossless frames end in one cycle with their twenty last
+words in bank 0 and bank 1 has nothing to write, bank 0 takes two of them a
+cycle until its buffer holds eight, and each drain then makes room for one
+more.
 
 The reference counts take a release only in a cycle in which no finish
 leaves the finish flop. The free lists decide their refill read and bypass
@@ -497,10 +539,12 @@ busy ports take their next best-effort frames
      - 2
      - 0
      - 0
-   * - Write request flop, pick and ready (lossless first, two write lanes)
+   * - Write request flop, pick and ready (lossless first, two write lanes
+       and the holding buffers)
      - 2
      - up to 1 (one best-effort read per bank)
-     - up to 10 (twenty final words over two lanes, about 1.5 a cycle)
+     - up to 10 (twenty final words over two lanes, about 1.5 a cycle, or
+       in one bank over its lane and its holding buffer)
    * - Written, finish offered and taken into the take register (lossless
        first)
      - 2
@@ -534,7 +578,9 @@ the collision overlap, because each descriptor waits only for its own last
 word, so the two rows together add at most about twelve cycles to the frame
 taken last. Measured with ``make test``, the path takes 23 to 27 cycles to an
 idle port (``test_idle_port_latency``), 24 in the plan's worst case
-(``test_worst_case_latency``) and 28 to 35 in the collision. The per-stage
-split under contention was taken from a probe of the buffer manager and was
-not measured again on the final RTL, so the rows of added cycles are bounds
-we derived, not figures.
+(``test_worst_case_latency``) and 28 to 35 in the collision. With the ten
+first cells in one bank (``test_idle_port_pick_collision_one_bank``) it takes
+28 to 40 cycles, so that case meets the bound with no cycle to spare. The
+per-stage split under contention was taken from a probe of the buffer
+manager and was not measured again on the final RTL, so the rows of added
+cycles are bounds we derived, not figures.

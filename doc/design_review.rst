@@ -285,9 +285,12 @@ follow.
      - high
      - Two write lanes, one per bank. Lossless reads oldest first in the
        word, metadata and link arbiters, and word 0 read with the
-       metadata. The even split is measured. The one-bank variant is not
-       tested and is in the known issues.
-     - ``test_targets.py::test_idle_port_pick_collision``
+       metadata. For the one-bank variant each bank has a holding buffer of
+       eight lossless words, filled through the other bank's lane and
+       drained into its bank, with reads of a held word waiting for the
+       drain. This change has not had a review of its own.
+     - ``test_targets.py::test_idle_port_pick_collision``,
+       ``test_idle_port_pick_collision_one_bank``, ``tb_buf``
    * - The documents gave no stage-by-stage budget, so the 40-cycle bound
        could not be recomputed.
      - medium

@@ -6,7 +6,10 @@
 // in the cycle after the pick. The read therefore takes a bank without a slot
 // write, and before the writes are picked we keep one bank free for the next
 // read: that of the oldest lossless read left waiting, or else one bank with
-// best-effort reads waiting, in turns with the writes of that bank. Read data
+// best-effort reads waiting, in turns with the writes of that bank. A lane
+// with no write of its own takes a second lossless write of the other bank
+// into that bank's holding buffer, which drains into the bank when the bank
+// has a free write slot, and reads of a held word wait until then. Read data
 // leaves through a flop after the bank select.
 module kf_buf_arb
   import kf_tm_pkg::*;
@@ -35,6 +38,9 @@ module kf_buf_arb
   localparam int BANK_IDX_W = $clog2(BANK_CELLS);
   localparam int WORD_ADDR_W = BANK_IDX_W + WORD_IDX_W;
   localparam int WORD_DEPTH = BANK_CELLS * WORDS_PER_CELL;
+  localparam int HOLD_DEPTH = 8;
+  localparam int HOLD_IDX_W = $clog2(HOLD_DEPTH);
+  localparam int HOLD_CNT_W = HOLD_IDX_W + 1;
 
   typedef logic [WORD_ADDR_W-1:0] word_addr_t;
 
@@ -69,8 +75,10 @@ module kf_buf_arb
 
   // Bank kept free for the read of the next cycle
   logic       [ NUM_PORTS-1:0]                 rd_wait;
+  logic       [ NUM_PORTS-1:0]                 rd_free;
   logic       [ NUM_PORTS-1:0]                 wait_lossless;
   logic       [ NUM_PORTS-1:0]                 next_lossless;
+  logic       [ NUM_PORTS-1:0]                 before_next;
   logic                                        next_lossless_bank;
   logic       [ NUM_BANKS-1:0]                 be_wait;
   logic                                        recent_bank;
@@ -80,6 +88,7 @@ module kf_buf_arb
   logic       [ NUM_BANKS-1:0]                 put_off_r;
   logic       [ NUM_BANKS-1:0]                 put_off_nxt;
   logic       [ NUM_BANKS-1:0]                 keep;
+  logic       [ NUM_BANKS-1:0]                 spill_ok;
 
   // Write lanes
   logic       [ NUM_BANKS-1:0][ NUM_PORTS-1:0] wr_cand;
@@ -87,6 +96,32 @@ module kf_buf_arb
   logic       [ NUM_BANKS-1:0][PORT_IDX_W-1:0] wr_index;
   logic       [ NUM_BANKS-1:0]                 wr_go;
   word_addr_t [ NUM_BANKS-1:0]                 wr_sel_addr;
+  logic       [ NUM_BANKS-1:0][ NUM_PORTS-1:0] lane_grant;
+  logic       [ NUM_BANKS-1:0]                 lane_lossless;
+
+  // Holding buffers, one for each bank
+  word_addr_t                                  hold_addr_r        [NUM_BANKS] [HOLD_DEPTH];
+  logic       [ WORD_BITS-1:0]                 hold_data_r        [NUM_BANKS] [HOLD_DEPTH];
+  logic       [HOLD_DEPTH-1:0]                 hold_valid_r       [NUM_BANKS];
+  logic       [HOLD_IDX_W-1:0]                 hold_head_r        [NUM_BANKS];
+  logic       [HOLD_IDX_W-1:0]                 hold_tail_r        [NUM_BANKS];
+  logic       [HOLD_CNT_W-1:0]                 hold_count_r       [NUM_BANKS];
+  logic       [ NUM_BANKS-1:0]                 hold_room;
+  logic       [ NUM_BANKS-1:0]                 hold_avail;
+  logic       [ NUM_BANKS-1:0]                 hold_urgent;
+  logic       [ NUM_PORTS-1:0]                 rd_held;
+  logic       [ NUM_PORTS-1:0]                 wr_held;
+
+  // Writes taken into a holding buffer, and its drains into the bank
+  logic       [ NUM_BANKS-1:0][ NUM_PORTS-1:0] spill_cand;
+  logic       [ NUM_BANKS-1:0][ NUM_PORTS-1:0] spill_grant;
+  logic       [ NUM_BANKS-1:0][PORT_IDX_W-1:0] spill_index;
+  logic       [ NUM_BANKS-1:0]                 spill_go;
+  word_addr_t [ NUM_BANKS-1:0]                 spill_sel_addr;
+  logic       [ NUM_BANKS-1:0]                 spill_r;
+  word_addr_t [ NUM_BANKS-1:0]                 spill_addr_r;
+  logic       [ NUM_BANKS-1:0]                 drain_go;
+  logic       [ NUM_BANKS-1:0]                 drain_r;
 
   // Bank inputs, straight from flops
   logic       [ NUM_BANKS-1:0]                 bank_en_r;
@@ -121,11 +156,45 @@ module kf_buf_arb
     end
   end
 
-  // Read side. A read may not take a bank that a slot write takes.
+  // Requests that hit a held word, compared against the buffer flops and the
+  // write on its way into the buffer
   always_comb begin
-    rd_cand = i_rd_valid;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rd_held[p] = 1'b0;
+      wr_held[p] = 1'b0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        for (int e = 0; e < HOLD_DEPTH; e++) begin
+          if (hold_valid_r[b][e] && rd_in_bank[b][p] && (hold_addr_r[b][e] == word_addr(
+                  i_rd_req[p].cell_id[BANK_IDX_W:1], i_rd_req[p].word
+              ))) begin
+            rd_held[p] = 1'b1;
+          end
+          if (hold_valid_r[b][e] && wr_in_bank[b][p] && (hold_addr_r[b][e] == word_addr(
+                  i_wr_req[p].cell_id[BANK_IDX_W:1], i_wr_req[p].word
+              ))) begin
+            wr_held[p] = 1'b1;
+          end
+        end
+        if (spill_r[b] && rd_in_bank[b][p] && (spill_addr_r[b] == word_addr(
+                i_rd_req[p].cell_id[BANK_IDX_W:1], i_rd_req[p].word
+            ))) begin
+          rd_held[p] = 1'b1;
+        end
+        if (spill_r[b] && wr_in_bank[b][p] && (spill_addr_r[b] == word_addr(
+                i_wr_req[p].cell_id[BANK_IDX_W:1], i_wr_req[p].word
+            ))) begin
+          wr_held[p] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Read side. A read may not take a bank that a slot write or a drain takes,
+  // nor a held word.
+  always_comb begin
+    rd_cand = i_rd_valid & ~rd_held;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (slot_valid_r[b]) begin
+      if (slot_valid_r[b] || drain_r[b]) begin
         rd_cand = rd_cand & ~rd_in_bank[b];
       end
     end
@@ -156,37 +225,62 @@ module kf_buf_arb
     end
   end
 
-  // Bank kept for the next read. The oldest lossless read left waiting wins
-  // the next pick, because every later request is younger, so we keep its
-  // bank. Best-effort reads take turns with the writes of one bank, and lose
-  // a turn to lossless writes at most once in a row.
+  // Bank kept for the next read. The oldest lossless read left waiting that
+  // is not held wins the next pick, unless an older held read is let go, so we
+  // keep its bank. Best-effort reads take turns with the writes of one bank,
+  // and lose a turn to lossless writes at most once in a row. Urgent drains
+  // count as lossless writes, and lossless writes that can go into the
+  // holding buffer put off no read. Held reads keep no bank, because the bank
+  // must take the drain that frees them.
   always_comb begin
     rd_wait       = i_rd_valid & ~rd_served;
-    wait_lossless = rd_wait & rd_lossless;
+    rd_free       = rd_wait & ~rd_held;
+    wait_lossless = rd_free & rd_lossless;
     next_lossless = '0;
+    before_next   = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       next_lossless[p] = wait_lossless[p] && ((wait_lossless & rd_ahead[p]) == '0);
+      if (next_lossless[p]) begin
+        before_next = rd_ahead[p];
+      end
     end
     next_lossless_bank = |(next_lossless & rd_in_bank[1]);
 
     for (int b = 0; b < NUM_BANKS; b++) begin
-      be_wait[b]          = |(rd_wait & ~rd_lossless & rd_in_bank[b]);
-      wr_lossless_wait[b] = |(i_wr_valid & wr_lossless & wr_in_bank[b]);
+      lane_lossless[b]    = |(i_wr_valid & wr_lossless & wr_in_bank[b] & ~wr_held);
+      be_wait[b]          = |(rd_free & ~rd_lossless & rd_in_bank[b]);
+      wr_lossless_wait[b] = lane_lossless[b] || (hold_avail[b] && hold_urgent[b]);
     end
     recent_bank = rd_go ? rd_go_bank : last_rd_bank_r;
     be_bank     = (be_wait == '1) ? !recent_bank : be_wait[1];
     be_claim    = (wait_lossless == '0) && (be_wait != '0) && !(rd_go && (rd_go_bank == be_bank));
 
     for (int b = 0; b < NUM_BANKS; b++) begin
-      put_off_nxt[b] = be_claim && (be_bank == b[0]) && wr_lossless_wait[b] && !put_off_r[b];
+      spill_ok[b] = !(|(i_wr_valid & wr_in_bank[1-b])) && hold_room[b] && !hold_urgent[b];
+      put_off_nxt[b] = be_claim && (be_bank == b[0]) && wr_lossless_wait[b] && !spill_ok[b] &&
+          !put_off_r[b];
       keep[b] = ((wait_lossless != '0) && (next_lossless_bank == b[0])) ||
           (be_claim && (be_bank == b[0]) && !put_off_nxt[b]);
     end
   end
 
-  // Write lanes, one for each bank
+  // Drains. A bank not kept for a read drains its buffer when no lossless
+  // write of a port can take it. A drain is urgent, and counts as a lossless
+  // write against best-effort reads, when the buffer is full or a read waits
+  // for a held word.
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      hold_room[b] = (hold_count_r[b] + HOLD_CNT_W'(spill_r[b])) < HOLD_CNT_W'(HOLD_DEPTH);
+      hold_avail[b] = hold_count_r[b] > HOLD_CNT_W'(drain_r[b]);
+      hold_urgent[b] = !hold_room[b] || (|(i_rd_valid & rd_held & rd_in_bank[b]));
+      drain_go[b]    = !keep[b] && hold_avail[b] && (hold_urgent[b] || !lane_lossless[b]);
+    end
+  end
+
+  // Write lanes, one for each bank. A held word's later writes wait until it
+  // is drained, or follow it through the buffer.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_lane
-    assign wr_cand[b] = keep[b] ? '0 : (i_wr_valid & wr_in_bank[b]);
+    assign wr_cand[b] = (keep[b] || drain_go[b]) ? '0 : (i_wr_valid & wr_in_bank[b] & ~wr_held);
 
     kf_buf_rr #(
         .WIDTH(NUM_PORTS)
@@ -204,12 +298,37 @@ module kf_buf_arb
     assign wr_sel_addr[b] = word_addr(
         i_wr_req[wr_index[b]].cell_id[BANK_IDX_W:1], i_wr_req[wr_index[b]].word
     );
+
+    // Second lossless write of this bank, through the other lane while that
+    // bank has no lossless write of its own waiting
+    assign spill_cand[b] = (!wr_go[1-b] && !lane_lossless[1-b] && hold_room[b]) ?
+        (i_wr_valid & wr_in_bank[b] & wr_lossless & ~wr_grant[b]) : '0;
+
+    kf_buf_rr #(
+        .WIDTH(NUM_PORTS)
+    ) u_spill_rr (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_req   (spill_cand[b]),
+        .i_first ('0),
+        .i_update(1'b1),
+        .o_grant (spill_grant[b]),
+        .o_index (spill_index[b]),
+        .o_valid (spill_go[b])
+    );
+
+    assign spill_sel_addr[b] = word_addr(
+        i_wr_req[spill_index[b]].cell_id[BANK_IDX_W:1], i_wr_req[spill_index[b]].word
+    );
+
+    // Each lane's data select serves its own write or the spill it carries
+    assign lane_grant[b] = wr_go[b] ? wr_grant[b] : spill_grant[1-b];
   end
 
   assign o_rd_ready = rd_served;
-  assign o_wr_ready = wr_grant[0] | wr_grant[1];
+  assign o_wr_ready = wr_grant[0] | wr_grant[1] | spill_grant[0] | spill_grant[1];
 
-  // Bank requests: the slot write, or else the read just picked
+  // Bank requests: the slot write or drain, or else the read just picked
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       bank_en_nxt[b]   = 1'b0;
@@ -219,6 +338,10 @@ module kf_buf_arb
         bank_en_nxt[b]   = 1'b1;
         bank_we_nxt[b]   = 1'b1;
         bank_addr_nxt[b] = slot_addr_r[b];
+      end else if (drain_r[b]) begin
+        bank_en_nxt[b]   = 1'b1;
+        bank_we_nxt[b]   = 1'b1;
+        bank_addr_nxt[b] = hold_addr_r[b][hold_head_r[b]];
       end else if (rd_go && (rd_go_bank == b[0])) begin
         bank_en_nxt[b]   = 1'b1;
         bank_addr_nxt[b] = word_addr(rd_sel.cell_id[BANK_IDX_W:1], rd_sel.word);
@@ -234,13 +357,55 @@ module kf_buf_arb
       for (int p = 0; p < NUM_PORTS; p++) begin
         wr_data[b] = wr_data[b] | (wr_grant_r[b][p] ? i_wr_req[p].data : '0);
       end
-      wdata_nxt[b] = slot_valid_r[b] ? wr_data[b] : wdata_r[b];
+      if (slot_valid_r[b]) begin
+        wdata_nxt[b] = wr_data[b];
+      end else if (drain_r[b]) begin
+        wdata_nxt[b] = hold_data_r[b][hold_head_r[b]];
+      end else begin
+        wdata_nxt[b] = wdata_r[b];
+      end
+    end
+  end
+
+  // Holding buffers. A spill taken in the cycle before is written at the
+  // tail with its carrying lane's data, and a drain leaves the head.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        hold_valid_r[b] <= '0;
+        hold_head_r[b]  <= '0;
+        hold_tail_r[b]  <= '0;
+        hold_count_r[b] <= '0;
+      end
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (spill_r[b]) begin
+          hold_valid_r[b][hold_tail_r[b]] <= 1'b1;
+          hold_tail_r[b] <= hold_tail_r[b] + 1'b1;
+        end
+        if (drain_r[b]) begin
+          hold_valid_r[b][hold_head_r[b]] <= 1'b0;
+          hold_head_r[b] <= hold_head_r[b] + 1'b1;
+        end
+        hold_count_r[b] <= hold_count_r[b] + HOLD_CNT_W'(spill_r[b]) - HOLD_CNT_W'(drain_r[b]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (spill_r[b]) begin
+        hold_addr_r[b][hold_tail_r[b]] <= spill_addr_r[b];
+        hold_data_r[b][hold_tail_r[b]] <= wr_data[1-b];
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_valid_r   <= '0;
+      spill_r        <= '0;
+      drain_r        <= '0;
       wr_grant_r     <= '0;
       put_off_r      <= '0;
       last_rd_bank_r <= 1'b0;
@@ -252,7 +417,9 @@ module kf_buf_arb
       rsp_r          <= '0;
     end else begin
       slot_valid_r   <= wr_go;
-      wr_grant_r     <= wr_grant;
+      spill_r        <= spill_go;
+      drain_r        <= drain_go;
+      wr_grant_r     <= lane_grant;
       put_off_r      <= put_off_nxt;
       last_rd_bank_r <= recent_bank;
       bank_en_r      <= bank_en_nxt;
@@ -266,12 +433,13 @@ module kf_buf_arb
 
   // Datapath flops, qualified by the control flops above
   always_ff @(posedge i_clk) begin
-    slot_addr_r <= wr_sel_addr;
-    bank_addr_r <= bank_addr_nxt;
-    wdata_r     <= wdata_nxt;
-    bank_ram_r  <= rd_go_bank;
-    bank_out_r  <= bank_ram_r;
-    bank_cap_r  <= bank_out_r;
+    slot_addr_r  <= wr_sel_addr;
+    spill_addr_r <= spill_sel_addr;
+    bank_addr_r  <= bank_addr_nxt;
+    wdata_r      <= wdata_nxt;
+    bank_ram_r   <= rd_go_bank;
+    bank_out_r   <= bank_ram_r;
+    bank_cap_r   <= bank_out_r;
   end
 
   // Banks
@@ -314,7 +482,10 @@ module kf_buf_arb
       rd_grant
   ) && (rd_go == (|rd_grant)) && ((rd_grant & ~rd_cand) == '0));
   a_bank_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_go |-> !slot_valid_r[rd_go_bank]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_go |->
+                   !slot_valid_r[rd_go_bank] && !drain_r[rd_go_bank]);
+  a_read_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rd_served & rd_held) == '0);
   a_read_cand_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|rd_cand) |-> rd_go);
   a_one_served_word :
@@ -324,11 +495,12 @@ module kf_buf_arb
   a_lossless_read_oldest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_any_lossless |->
                    ((rd_cand & rd_lossless & rd_ahead[rd_index]) == '0));
-  // The oldest lossless read left waiting is served in the next cycle
+  // The oldest lossless read left waiting and not held is served in the next
+  // cycle, or else an older one that was held
   a_lossless_read_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|next_lossless) |=>
                    (|(rd_served & $past(
-      next_lossless
+      next_lossless | (i_rd_valid & rd_lossless & rd_held & before_next)
   ))));
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_lane_check
     a_lane_bank :
@@ -342,6 +514,22 @@ module kf_buf_arb
     a_lossless_write_first :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (|(wr_cand[b] & wr_lossless)) |->
                      (|(wr_grant[b] & wr_lossless)));
+    a_lane_one_use :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(slot_valid_r[b] && drain_r[b]));
+    a_spill_lane_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) spill_go[b] |->
+                     !wr_go[1-b] && ((spill_grant[b] & (wr_grant[b] | ~wr_lossless)) == '0));
+    a_hold_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (hold_count_r[b] + HOLD_CNT_W'(spill_r[b])) <= HOLD_CNT_W'(HOLD_DEPTH));
+    a_drain_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_r[b] |->
+                     hold_valid_r[b][hold_head_r[b]]);
+    a_hold_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     hold_count_r[b] == HOLD_CNT_W'($countones(
+        hold_valid_r[b]
+    )));
   end
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_handshake
     a_rd_hold :

@@ -12,6 +12,8 @@ module tb_buf;
   // Answers after the ready: the word read passes one more flop than a table
   localparam int WORD_RSP_LAT = 3;
   localparam int TABLE_RSP_LAT = 2;
+  // Lossless words a bank holds back from its RAM, and the one on its way in
+  localparam int HOLD_WORDS = 8;
 
   // Frame states
   localparam int FR_NONE = 0;
@@ -425,7 +427,7 @@ module tb_buf;
   logic [NUM_PORTS-1:0] acc_rel = '0;
   int rel_stalls;
   int fin_stalls;
-  // Banks of the writes taken in the cycle before
+  // Banks that the writes taken in the cycle before surely use now
   logic [NUM_BANKS-1:0] last_write_banks = '0;
 
   function automatic void agents_reset();
@@ -787,20 +789,29 @@ module tb_buf;
   endfunction
 
   // Transfers that the coming edge takes. A word read uses its bank in the
-  // cycle of its ready and a write in the cycle after, so reads see the words
-  // of writes with an earlier ready only. Up to two writes are taken in one
-  // cycle, one for each bank.
+  // cycle of its ready and a write in the cycle after, unless the write went
+  // to the bank's holding buffer. Reads see the words of writes with an
+  // earlier ready only. Up to two writes are taken in one cycle, one for each
+  // bank, or two for one bank while the other takes none, one of them lossless.
+  // Only a lossless write can be held, so a bank surely takes the write of
+  // the next cycle when it took a best-effort write or two writes.
   function automatic void handshake();
     int read_word;
     int read_bank;
+    int bank_writes[NUM_BANKS];
+    logic [NUM_BANKS-1:0] bank_lossless;
     logic [NUM_BANKS-1:0] write_banks;
     int addr;
     check((wr_ready & ~wr_valid) == '0, "write ready without valid");
     check((rd_ready & ~rd_valid) == '0, "read ready without valid");
     check((rel_ready & ~rel_valid) == '0, "release ready without valid");
-    read_word   = -1;
-    read_bank   = -1;
+    read_word = -1;
+    read_bank = -1;
     write_banks = '0;
+    bank_lossless = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_writes[b] = 0;
+    end
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (rd_valid[p] && rd_ready[p]) begin
         acc_rd[p] = 1'b1;
@@ -822,13 +833,24 @@ module tb_buf;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (wr_valid[p] && wr_ready[p]) begin
         acc_wr[p] = 1'b1;
-        check(!write_banks[wr_req[p].cell_id[0]], $sformatf(
-              "two writes for bank %0d taken in one cycle", wr_req[p].cell_id[0]));
-        write_banks[wr_req[p].cell_id[0]] = 1'b1;
+        bank_writes[wr_req[p].cell_id[0]]++;
+        if (wr_req[p].lossless) begin
+          bank_lossless[wr_req[p].cell_id[0]] = 1'b1;
+        end else begin
+          write_banks[wr_req[p].cell_id[0]] = 1'b1;
+        end
         mem[int'(wr_req[p].cell_id)*WORDS_PER_CELL+int'(wr_req[p].word)] = wr_req[p].data;
         if (agents_on && (ia_state[p] == 1)) begin
           void'(ia_wq[p].pop_front());
         end
+      end
+    end
+    check(bank_writes[0] + bank_writes[1] <= NUM_BANKS, "more than two writes taken in one cycle");
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (bank_writes[b] == 2) begin
+        check(bank_lossless[b] && (bank_writes[1-b] == 0), $sformatf(
+              "two writes for bank %0d taken in one cycle beside a write of the other", b));
+        write_banks[b] = 1'b1;
       end
     end
     last_write_banks = write_banks;
@@ -1513,13 +1535,14 @@ module tb_buf;
 
   // Five ports write lossless words of bank 0 and five read best-effort
   // words of bank 0, all raised again right after their ready. Bank 0 goes
-  // to writes at most two cycles in a row and is never idle.
+  // to writes at most two cycles in a row and is never idle. The writes
+  // taken and the bank cycles they use differ by at most the holding buffer.
   task automatic test_read_put_off();
     localparam int RUN = 300;
     localparam int WRITERS = 5;
     int ids[NUM_PORTS];
     bit read_at[RUN];
-    bit write_at[RUN];
+    int write_at[RUN];
     int reads;
     int writes;
     int run;
@@ -1538,26 +1561,25 @@ module tb_buf;
       keep_raised(ids, writers, ~writers, 1'b1, NUM_PORTS, 0, 1, 100);
       end_cycle();
       read_at[i]  = (acc_rd != '0);
-      write_at[i] = (acc_wr != '0);
+      write_at[i] = $countones(acc_wr);
     end
-    // Bank 0 cycle i holds the read ready in i or the write ready in i - 1
+    // Bank 0 cycle i holds the read ready in i, or else a write, at the
+    // earliest one taken in i - 1
     reads = 0;
     writes = 0;
     run = 0;
     longest = 0;
-    idle_cycles = 0;
     for (int i = 8; i < RUN; i++) begin
+      writes += write_at[i-1];
       if (read_at[i]) begin
         reads++;
         run = 0;
-      end else if (write_at[i-1]) begin
-        writes++;
+      end else begin
         run++;
         if (run > longest) longest = run;
-      end else begin
-        idle_cycles++;
       end
     end
+    idle_cycles = (RUN - 8) - reads - writes;
     for (
         int i = 0; (i < 50) && ((rd_valid & ~acc_rd) != '0 || (wr_valid & ~acc_wr) != '0); i++
     ) begin
@@ -1567,10 +1589,67 @@ module tb_buf;
     idle(6);
     $display("tb_buf: put-off %0d reads, %0d lossless writes, at most %0d writes in a row", reads,
              writes, longest);
-    check(idle_cycles == 0, $sformatf("%0d idle bank cycles with both sides waiting", idle_cycles));
+    check((idle_cycles <= HOLD_WORDS + 1) && (idle_cycles >= -(HOLD_WORDS + 1)), $sformatf(
+          "%0d bank cycles without a read against %0d writes taken", RUN - 8 - reads, writes));
     check(longest <= 2, $sformatf("%0d bank cycles in a row went to writes", longest));
     check(reads >= (RUN - 8) / 3 - 1, "best-effort reads got less than a third of the bank");
     check(writes >= (RUN - 8) / 2, "lossless writes got too little of the bank");
+    begin_cycle();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rel_valid[p] = 1'b1;
+      rel_cell[p]  = fr_cells[ids[p]][0];
+    end
+    end_cycle();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      wait_credit(ids[p]);
+    end
+    idle(4);
+    check_empty();
+    end_test();
+  endtask
+
+  // Five ports rewrite random words of their own lossless cells in bank 0,
+  // raised again right after each ready, and five ports read those words
+  // back, while bank 1 has nothing to write. Bank 0 then takes two writes in
+  // some cycles, one of them into its holding buffer, so reads meet held words
+  // and writes meet older held writes of the same word. Every read must
+  // return the data of the last write with an earlier ready.
+  task automatic test_held_words();
+    localparam int RUN = 300;
+    localparam int WRITERS = 5;
+    int ids[NUM_PORTS];
+    int pairs;
+    int reads;
+    logic [NUM_PORTS-1:0] writers;
+    writers = NUM_PORTS'((1 << WRITERS) - 1);
+    start_test("held_words");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      make_frame(p, 1, 1, p < WRITERS, 1'b0, 1'b1, ids[p]);
+      check(fr_cells[ids[p]][0][0] == 1'b0, "frame not in bank 0");
+    end
+    idle(2);
+    pairs = 0;
+    reads = 0;
+    for (int i = 0; i < RUN; i++) begin
+      begin_cycle();
+      keep_raised(ids, writers, ~writers, 1'b1, WRITERS, 0, 1, 100);
+      end_cycle();
+      if ($countones(acc_wr) == 2) pairs++;
+      if (acc_rd != '0) reads++;
+    end
+    for (
+        int i = 0; (i < 100) && ((rd_valid & ~acc_rd) != '0 || (wr_valid & ~acc_wr) != '0); i++
+    ) begin
+      begin_cycle();
+      end_cycle();
+    end
+    idle(6);
+    $display("tb_buf: held words %0d reads, %0d cycles with two writes of bank 0", reads, pairs);
+    check(pairs > 0, "bank 0 never took two writes in one cycle");
+    check(reads >= RUN / 4, "reads of rewritten words starved");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      check(exp_rd[p].size() == 0, "word reads not answered");
+    end
     begin_cycle();
     for (int p = 0; p < NUM_PORTS; p++) begin
       rel_valid[p] = 1'b1;
@@ -2218,6 +2297,7 @@ module tb_buf;
     test_class_across_sides();
     test_two_write_lanes();
     test_read_put_off();
+    test_held_words();
     test_lossless_two_lanes();
     test_oldest_first();
     test_one_read_many_ports();

@@ -110,7 +110,7 @@ column is the requirement.
 | Duplicate discard with the table 75% occupied | no duplicate, no false discard | 3,072 live entries, 3,000 second copies: 0 duplicates, 0 false discards, 0 stash overflows | `make test` (`tb_ddt`, `test_occupancy`) |
 | Lossless frame to an idle port, last byte in to first byte out | 40 cycles | 23 to 27 cycles; 24 in the plan's worst case (redundant GOOSE to nine ports meeting nine best-effort frame ends) | `make test` (`test_idle_port_latency`, `test_worst_case_latency`) |
 | Lossless frame to a busy port | one maximum-size frame | 377 cycles, limit 426 | `make test` (`test_busy_port_latency`) |
-| Lossless frame to an idle port, ten 65-byte lossless frames ending in one cycle while eight busy ports pick their next frames together | 40 cycles | 28 to 35 cycles to idle port 1 over the nine sources, 35 to port 0 | `make test` (`test_idle_port_pick_collision`) |
+| Lossless frame to an idle port, ten 65-byte lossless frames ending in one cycle while eight busy ports pick their next frames together | 40 cycles | first cells split over both banks: 28 to 35 cycles to idle port 1 over the nine sources, 35 to port 0. All ten first cells in one bank: 28 to 40 cycles to idle port 1, 28 to 40 to port 0, over both banks and the nine sources | `make test` (`test_idle_port_pick_collision`, `test_idle_port_pick_collision_one_bank`) |
 | Lossless frame to a busy port that becomes eligible around the port's next pick, swept over the end of the frame in progress | one maximum-size frame: 1,038 cycles at 1 Gb/s, 424 at full AXI rate | 1,022 to 1,026 cycles at 1 Gb/s, 408 to 409 at full AXI rate | `make test` (`test_busy_port_pick_ahead`, `test_pick.py`) |
 | RTL line and branch coverage, top-level tests | 90% | 98.7% of lines, 98.7% of branches, 34 of 34 cover points of the test plan reached | `make coverage` |
 | Proofs at reduced sizes | pass | 12 of 12 tasks: scheduler wait bound and free list unbounded, buffer cells and counts bounded at depth 13 to 19, duplicate discard exactly-once bounded at depth 20 | `make formal` |
@@ -157,9 +157,9 @@ column is the requirement.
 - With a small `QUANTUM` (64 bytes is legal) and long frames, the round robin
   needs many turns, one a cycle, after the pick window opens, so a port fed
   at line rate falls behind. No test covers it.
-- The collision case was measured with the ten frames' first cells split
-  over both banks. With all ten in one bank only one write lane serves them,
-  which the review puts at about ten cycles more. No test covers it.
+- With all ten first cells of the collision case in one bank, the frame
+  for an idle port leaves up to 40 cycles after its last byte in, exactly
+  the bound, so any added cycle on that path breaks target 4.
 - A `RED_CTRL.MODE` write is registered at the frame pipeline's entry, and
   its outcome for a frame between its parse and the pipeline is not stated.
 - The specification counts our frame in progress in the pause response delay
