@@ -107,10 +107,11 @@ column is the requirement.
 |---|---|---|---|
 | Line rate, ten ports, every size 64 to 1,522 bytes with FCS, all ports started in one cycle | no loss | 29,180 frames, 0 lost, no ingress stall, 1.0000 Gb/s per port, with the 8-byte pick window | `make test` (`test_line_rate_sweep`) |
 | One egress oversubscribed 9-to-1 by best effort, lossless bursts up to the budget | no lossless drop | 0 of 76 lossless frames lost (66-cell bursts from three pausing edge ports against `HEAD_PAIR` 68, 30 cells from a ring port against its guaranteed pool of 32), with `SHARED_SIZE` at 704 and at 120, pause asserted and released | `make test` (`test_oversubscribed_lossless_bursts`) |
-| Target 2 with the pause loop closed: nine sources 9-to-1 onto one egress port at line rate, GOOSE and SV from four pausing edge ports, 32-cell bursts per class from the interlinks, PFC partners reacting after 2,736 cycles, an egress partner pausing priorities 0, 5 and 6 | no lossless drop | 21,892 frames, 0 of 6,592 lossless frames lost, pause asserted and released on all eight pairs (35 to 38 times per class 5 pair, 122 to 148 per class 6 pair), at most 49 cells per pair arriving in one pause episode against `HEAD_PAIR` 68. In 370 egress pause spans, 18 frames of a paused class started after the pause rose, each taken before the rise with no other frame ahead of it | `make test` (`test_sustained_oversubscription`) |
-| The same load with partners reacting after 8,208 cycles, three response delays | lossless drops, counted | 46 class 5 frames dropped, each counted in `DROP_CLASS` and `DROP_ADMIT` | `make test` (`test_late_partner_drops_lossless`) |
+| Target 2 with the pause loop closed: nine sources 9-to-1 onto one egress port at line rate, GOOSE and SV from four pausing edge ports, 32-cell bursts per class from the interlinks, PFC partners reacting after 2,749 cycles, an egress partner pausing priorities 0, 5 and 6 | no lossless drop | 21,892 frames, 0 of 6,592 lossless frames lost, pause asserted and released on all eight pairs (35 to 38 times per class 5 pair, 122 to 148 per class 6 pair), at most 46 cells per pair arriving in one pause episode against `HEAD_PAIR` 68. In 370 egress pause spans, 18 frames of a paused class started after the pause rose, each taken before the rise with no other frame ahead of it | `make test` (`test_sustained_oversubscription`) |
+| The same load with partners reacting after 8,247 cycles, three response delays | lossless drops, counted | 10 class 5 frames dropped, each counted in `DROP_CLASS` and `DROP_ADMIT` | `make test` (`test_late_partner_drops_lossless`) |
 | Lossless multicast to three ports under the same load, one destination paused for 60,000 cycles | no lossless drop | 774 copies, 0 lost, the 3 frames held for the paused port sent after the release, no copy started there that was not picked before the pause | `make test` (`test_multicast_one_partner_pauses`) |
-| Headroom per pair, sixteen pairs at once, with partners that stop 2,736 cycles after the request rises and send the densest pattern of the 4,338 byte times counted from the cell that enters XOFF (28 frames of 129 bytes, then a maximum-size frame) | no lossless drop at `HEAD_PAIR` 68 and `HEAD_SIZE` 1,088, request within 40 cycles of that cell | 68 cells per pair arrive after XOFF: no drop at 68 (1,088 cells held), 16 frames dropped at 67. Maximum-size frames only: 36 cells, no drop. The request rises 20 to 29 cycles after the first beat of the cell that enters XOFF | `make test` (`test_headroom_limit`) |
+| Headroom per pair, sixteen pairs at once, with partners that stop 2,749 cycles after the request rises and send the densest pattern of the 4,358 byte times counted from the cell that enters XOFF (28 frames of 129 bytes, then a maximum-size frame) | no lossless drop at `HEAD_PAIR` 68 and `HEAD_SIZE` 1,088, request within 40 cycles of that cell | 68 cells per pair arrive after XOFF: no drop at 68 (1,088 cells held), 16 frames dropped at 67. Maximum-size frames only: 36 cells, no drop. The request rises 22 to 29 cycles after the first beat of the cell that enters XOFF | `make test` (`test_headroom_limit`) |
+| Line rate with every quantum at `QUANTUM_MIN` (1,024 bytes), ten ports, 64- and 1,518-byte frames over six best-effort classes, egress ports taking in step or freely, and 1,533-byte frames of one class | no loss | 1.0000 Gb/s on every egress port in all four runs, no ingress stall; 390 frames per run checked against a 1 Gb/s MAC's first-beat deadline, none late, 100 to 160 of them after a take that needed two round-robin passes | `make test` (`test_quantum.py`) |
 | Duplicate discard with the table 75% occupied | no duplicate, no false discard | 3,072 live entries, 3,000 second copies: 0 duplicates, 0 false discards, 0 stash overflows | `make test` (`tb_ddt`, `test_occupancy`) |
 | Lossless frame to an idle port, last byte in to first byte out | 40 cycles | 23 to 27 cycles; 24 in the plan's worst case (redundant GOOSE to nine ports meeting nine best-effort frame ends) | `make test` (`test_idle_port_latency`, `test_worst_case_latency`) |
 | Lossless frame to a busy port | one maximum-size frame | 377 cycles, limit 426 | `make test` (`test_busy_port_latency`) |
@@ -118,7 +119,7 @@ column is the requirement.
 | Lossless frame to a busy port that becomes eligible around the port's next pick, swept over the end of the frame in progress | one maximum-size frame: 1,038 cycles at 1 Gb/s, 424 at full AXI rate | 1,022 to 1,026 cycles at 1 Gb/s, 408 to 409 at full AXI rate | `make test` (`test_busy_port_pick_ahead`, `test_pick.py`) |
 | RTL line and branch coverage, top-level tests | 90% | 98.7% of lines, 98.7% of branches, 34 of 34 cover points of the test plan reached | `make coverage` |
 | Proofs at reduced sizes | pass | 12 of 12 tasks: scheduler wait bound and free list unbounded, buffer cells and counts bounded at depth 13 to 19, duplicate discard exactly-once bounded at depth 20 | `make formal` |
-| Murphi models of the duplicate discard | no error | 642,072 and 10,541,431 states, no error | `make model` |
+| Murphi models of the duplicate discard | no error | 642,072 and 9,837,841 states, no error | `make model` |
 | Layout of every unit at full size on IHP SG13G2, routed, both corners | every net routed, no router DRC violation, no negative setup or hold slack | not met: no unit finished layout on the final RTL. With the port clock constraints, after clock tree synthesis (flow report, slow corner, RTL before the last admission and statistics changes): `kf_admit` +0.05 ns, `kf_stats` +0.05 ns, `kf_eof_pipe` +1.20 ns, `kf_sched` +0.49 ns. The last finished unit layout is `kf_egr_port` on the earlier RTL (routed, 0 DRC violations, setup +2.859 ns slow and +3.996 ns fast, hold +0.708 and +0.052 ns) (`doc/layout.rst`) | `make pnr` |
 | All 30 mutants | killed, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent with eqy (m03), 2 waived (m25, m35). m06 and m14 left the table with their lines, and m34 and m35 were drawn in their place | `make mutants` |
 | Synthesized netlist from X in Icarus, idle inputs | every control output known after reset | known from the first cycle after reset through the table clear and 500 cycles past it, on the netlist of the earlier RTL | `make gate` |
@@ -158,18 +159,9 @@ column is the requirement.
   busy port's best-effort frame can get no words for hundreds of cycles and
   its `tvalid` can fall inside the frame. At 1 Gb/s the same load needs 0.44
   words a cycle. No test covers it.
-- With a small `QUANTUM` (64 bytes is legal) and long frames, the round robin
-  needs many turns, one a cycle, after the pick window opens, so a port fed
-  at line rate falls behind. No test covers it.
 - With all ten first cells of the collision case in one bank, the frame
   for an idle port leaves up to 40 cycles after its last byte in, exactly
   the bound, so any added cycle on that path breaks target 4.
-- A `RED_CTRL.MODE` write is registered at the frame pipeline's entry, and
-  its outcome for a frame between its parse and the pipeline is not stated.
-- The specification counts our frame in progress in the pause response delay
-  as 1,538 byte times, where preamble and gap make it 1,558. The review's
-  arithmetic shows `HEAD_PAIR` 68 still covers the window, but the tests
-  still use the 2,736-cycle partner delay.
 - With a MAC that takes a beat every cycle, the pick window leaves a gap of
   about 5 to 7 cycles between frames. Line rate holds.
 - The waived mutants m25 and m35 add a loop pass past the end of a vector.
@@ -178,14 +170,16 @@ column is the requirement.
   in synthesis.
 - The coverage figure comes from the top-level tests only; the unit
   testbenches are not instrumented.
-- The Murphi pipeline model had to be cut to two sub-tables of one one-way
-  set, a one-entry stash, four keys and three lookups to finish in five
-  minutes, so stash order rests on the unit testbench.
+- The Murphi pipeline model is cut to one sub-table of one two-way set, a
+  two-entry stash and five keys to finish in five minutes. A run from a full
+  table with three lookups did not finish and was cut to two
+  (`doc/ddt.rst`).
 - The duplicate discard proof is bounded at depth 20 and assumes the stash
   never overflows. The buffer manager proofs are bounded (depth 13 to 19 at
   4 and 8 cells); unbounded attempts did not close in ten minutes. Their
-  harness ties off word reads and writes, so the two write lanes and the
-  oldest-first order are checked only by assertions in simulation.
+  harness ties off word reads and writes, so the two write lanes, the
+  lossless holding buffers and the oldest-first order are checked only by
+  assertions and `tb_buf` in simulation.
 - The word read arbiter cannot favour ports whose egress FIFO is empty, as
   the plan asked, because the buffer manager does not see the FIFOs. Reads
   are lossless first, oldest first among them, then round robin.
@@ -200,10 +194,6 @@ column is the requirement.
 - The egress pause check of the pause-loop tests counts the bytes of frames
   sent after the rise, not the stored words of the frames picked before it,
   which is looser than the rule when frames are edited on the way out.
-- The entry layout of the duplicate discard table is declared in both
-  `kf_ddt` and `kf_ddt_match`, because it depends on `NUM_PORTS`. Lint and an
-  assertion catch a width mismatch, but not a change of field order in only
-  one of them.
 - `kf_eof_pipe` still drives its lookup valid from the table's ready, and
   its end-of-frame request and commit outputs from the table's result and the
   admission answer of the same cycle, as the table and admission timing
@@ -217,3 +207,15 @@ column is the requirement.
 - The ten next-frame RAMs take 20 two-port macros (about 3.1 mm²), and the
   per-pair PFC counters about 35,000 cells, because any class can be made
   lossless.
+- An edge frame that could post an own entry (HSR mode, bound for an
+  interlink) waits in the frame pipeline while the table's eight post
+  credits are all in use. At line rate this never happens in the tests; with
+  eight edge ports sending 60-byte frames to the interlinks at the full
+  stream rate, ingress stalls for up to 23 cycles per port
+  (`test_own.py::test_own_post_burst[full]`).
+- The lossless holding buffers add 2 x 8 words of 256-bit flops and their
+  address compares to the buffer manager. Their timing and area have not
+  been through synthesis or layout.
+- The stash of the duplicate discard table, 32 entries in flops, is now more
+  than half of the unit's cells (22,968 of 43,272 after the flow's synthesis
+  step).
