@@ -497,7 +497,8 @@ def test_enable_meets_take(bench, pace, offset):
     bench.stim.pause(PORT, 1 << 3, WRITE_EFFECT - 1 - offset)
     bench.port_cfg(PORT, rm.PORT_CTRL, CTRL)
     enable = len(bench.apb) - 1
-    bench.at_log(lambda log: (released(log, disable) - 1, -1),
+    # the model takes C one round-robin pass after the fall, as the port does
+    bench.at_log(lambda log: (released(log, disable), -1),
                  lambda model: model.pause(PORT, 1 << 3))
     bench.wait(40)
     bench.pause(PORT, 0)
