@@ -315,6 +315,10 @@ testbench holds the RTL to.
        t, two readies in t + 1
    * - Word read with ``ready`` in cycle r
      - Uses its bank in cycle r. Response flag and data in r + 3
+   * - Lossless word read of a held word raised in cycle t, with k held
+       words of its bank up to and including its own and n older lossless
+       reads waiting
+     - ``ready`` by t + 2 + n + k + 2, with k at most eight
    * - Metadata or link read with ``ready`` in cycle r
      - Response flag and data in r + 2
    * - Word write with ``ready`` in cycle r
@@ -366,9 +370,11 @@ the writes, the arbiter keeps at most one bank free for the next read:
 
 #. If a lossless read is left waiting after this cycle's pick, the bank of
    the oldest such read is kept. That read is then picked in the next cycle,
-   because later requests are younger.
-#. Otherwise, if best-effort reads are left waiting, one bank with waiting
-   best-effort reads is kept: the bank other than that of the read picked
+   because later requests are younger. Held reads (see below) count here
+   too, but keep no bank. When the oldest lossless read of a bank is held,
+   that bank is kept for no younger read, so it goes to the drains.
+#. Otherwise, if no lossless read waits and best-effort reads are left
+   waiting, one bank with waiting best-effort reads is kept: the bank other than that of the read picked
    now (or last picked, when none is picked now) when both banks have some.
    The bank is not kept when the read picked now takes it, so reads and
    writes that want one bank take turns. It is not kept either when a
@@ -377,7 +383,9 @@ the writes, the arbiter keeps at most one bank free for the next read:
 
 Within each bank, writes are picked lossless first and round robin within
 each class. A lossless read therefore waits only for older lossless reads
-and at most one cycle for a write picked before it was seen. A best-effort
+and at most one cycle for a write picked before it was seen. A held
+lossless read also waits for the drains of the held words of its bank up to
+and including its own, at most eight, and two more cycles. A best-effort
 read never sees its bank given to lossless writes twice in a row, so while
 lossless writes and best-effort reads both want one bank, the reads get at
 least one of every three cycles of that bank. When only best-effort traffic
@@ -387,13 +395,17 @@ banks write in every cycle.
 One lane a cycle is not enough when many lossless frames end together with
 their last words in one bank. Each bank therefore has a holding buffer of
 eight lossless words in flops, filled through the other bank's lane. In a
-cycle in which the other lane picks nothing (its bank has no write of a port
-waiting, or is kept for a read with no lossless write waiting), a lossless
+cycle in which the other lane picks no write of a port and no lossless write
+of its bank waits (its bank has no write of a port waiting, or is kept for a
+read or drains with only best-effort writes waiting), a lossless
 write of the bank that the bank's own lane did not pick is picked for the
 buffer, round robin. It uses the other
 lane's grant and data flops, gets its ready like any write, and is placed at
 the buffer's tail in the next cycle. The buffer is written into its bank in
-order by drains, which are slot writes of the bank's own lane:
+order by drains. A drain takes its bank's request flops in place of a slot
+write, with the data of the buffer's head, and does not use the lane's grant
+and data flops. So a drain counts as the pick of its bank's write, while the
+other bank's fill may still use the same lane in that cycle:
 
 #. A bank that is not kept for a read drains when no lossless write of a
    port can take its lane. A drain goes ahead of best-effort writes of
@@ -408,12 +420,17 @@ order by drains, which are slot writes of the bank's own lane:
 Every word read and write request is compared with the eight entries and
 with the word on its way in. A read of a held word is not picked until its
 word has been drained. It keeps no bank either, so it never blocks the
-drain it waits for, and rule 1 applies to the oldest lossless read that is
-not held. When a held read is let go in the same cycle and is older, it is
-picked instead. A write of a held word, which happens when a cell is freed
-and handed out again before its old word was drained, does not go to the
-bank directly. A lossless one may follow the old word through the buffer,
-which keeps their order, and a best-effort one waits for the drain. For
+drain it waits for. The bank of the oldest lossless read that is not held is
+kept only when no older lossless read of that bank is held. Otherwise
+younger reads of the bank would take it in every cycle while the drain
+waits, and the held read would be overtaken. A held read makes the drains
+urgent, so they go in every cycle the bank is not kept. When a held read is
+let go in the same cycle and is older, it is picked instead.
+
+A write of a held word, which happens when a cell is freed and handed out
+again before its old word was drained, does not go to the bank directly.
+A lossless one may follow the old word through the buffer, which keeps
+their order, and a best-effort one waits for the drain. For
 example, when ten lossless frames end in one cycle with their twenty last
 words in bank 0 and bank 1 has nothing to write, bank 0 takes two of them a
 cycle until its buffer holds eight, and each drain then makes room for one
@@ -555,8 +572,8 @@ busy ports take their next best-effort frames
        and the holding buffers)
      - 2
      - up to 1 (one best-effort read per bank)
-     - up to 10 (twenty final words over two lanes, about 1.5 a cycle, or
-       in one bank over its lane and its holding buffer)
+     - up to 10 with the final words in both banks, up to 17 in one bank
+       (see below)
    * - Written, finish offered and taken into the take register (lossless
        first)
      - 2
@@ -584,11 +601,28 @@ busy ports take their next best-effort frames
      - 2
      - 0
      - 0
+   * - Later word read of the frame when its word is held, after older
+       lossless reads (not on the path to ``tvalid``)
+     - 2
+     - 0
+     - up to 10 (the drains up to its word, at most eight, and 2)
 
-Alone the path takes 22 cycles. The write spread and the descriptor queue of
-the collision overlap, because each descriptor waits only for its own last
-word, so the two rows together add at most about twelve cycles to the frame
-taken last. Measured with ``make test``, the path takes 23 to 27 cycles to an
+Alone the path to ``tvalid`` takes 22 cycles. The last row covers the
+reads of words 1 and 2, each of which must come before the word ahead of it
+has gone out, which takes about 20.5 cycles at 1 Gb/s. With the twenty final words in both banks,
+the two lanes take them at about 1.5 a cycle. With all of them in bank 0 and
+best-effort readers of bank 0 (the busy ports), the bank is kept for a
+best-effort read every other cycle while the holding buffer has room, so
+bank 0 takes 12 words in 8 cycles (two in a cycle that is not kept, the one
+through the buffer in a cycle that is) and the buffer is full. The drains
+are then urgent and count as lossless writes, so the reads get one cycle in
+three and bank 0 takes a word in each of the other two. The last 8 words
+need 12 cycles, and the twentieth word is picked at L + 20 and ready at
+L + 21, 17 cycles later than alone (L is the cycle of the last beat in).
+The write spread and the descriptor queue overlap, because each descriptor
+waits only for its own last word. So the frame taken last gets 22 + 17
+cycles, and one more for its word read among best-effort readers, which is
+40. Measured with ``make test``, the path takes 23 to 27 cycles to an
 idle port (``test_idle_port_latency``), 24 in the plan's worst case
 (``test_worst_case_latency``) and 28 to 35 in the collision. With the ten
 first cells in one bank (``test_idle_port_pick_collision_one_bank``) it takes

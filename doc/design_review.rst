@@ -288,7 +288,7 @@ follow.
        metadata. For the one-bank variant each bank has a holding buffer of
        eight lossless words, filled through the other bank's lane and
        drained into its bank, with reads of a held word waiting for the
-       drain. This change has not had a review of its own.
+       drain, reviewed on its own in Holding buffers below.
      - ``test_targets.py::test_idle_port_pick_collision``,
        ``test_idle_port_pick_collision_one_bank``, ``tb_buf``
    * - The documents gave no stage-by-stage budget, so the 40-cycle bound
@@ -448,3 +448,50 @@ row is a design fault.
        stash, and applies the verdict's steps as written. A run from a full
        table with three lookups did not finish and was cut to two.
      - ``make model`` (``ddt_pipe``)
+
+Holding buffers
+---------------
+
+The holding buffers of the word arbiter had a review of their own, from the
+requirements, the microarchitecture note and the specification. Bank 0 takes
+the burst and L is the cycle of the last beat in.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Port 1 reads word 1 of a lossless frame while that word is held in
+       bank 0's buffer, and five idle ports stream lossless reads of bank 0.
+       Bank 0 is kept for the younger reads in every cycle, so no drain is
+       picked and the held read waits about 30 cycles instead of 2, which
+       leaves a gap inside the lossless frame at the MAC.
+     - high
+     - An older held lossless read of a bank keeps that bank from younger
+       reads and from best-effort claims, so the urgent drains go in every
+       cycle. A held read is ready after the older lossless reads, the
+       drains up to its word (at most eight) and 2 cycles. Rule and budget
+       row in the microarchitecture note.
+     - ``tb_buf`` (``test_held_read_streams``, failed before the change:
+       the held read was not taken in 60 cycles)
+   * - The write-spread row (up to 10, about 1.5 a cycle) ignored
+       best-effort readers of the burst bank. They take every other cycle
+       while the buffer has room and one in three once the drains are
+       urgent, so the last word is ready at L + 21, and the rows summed to
+       about 35 against the measured 40.
+     - medium
+     - The row gives up to 17 for one bank and the note works the case
+       through to 40 cycles. The buffers keep their size, so the one-bank
+       collision still meets the bound with no cycle to spare.
+     - ``test_idle_port_pick_collision_one_bank``
+   * - The fill condition did not say whether a drain of the other bank
+       uses its lane, so a drain and a fill seemed to claim one lane.
+     - low
+     - A drain takes its bank's request flops with the data of the buffer
+       head and does not use the lane's grant and data flops, so the fill
+       may share the cycle. The note now states this, and the RTL is
+       unchanged.
+     - None of its own

@@ -79,6 +79,9 @@ module kf_buf_arb
   logic       [ NUM_PORTS-1:0]                 wait_lossless;
   logic       [ NUM_PORTS-1:0]                 next_lossless;
   logic       [ NUM_PORTS-1:0]                 before_next;
+  logic       [ NUM_PORTS-1:0]                 held_lossless;
+  logic                                        held_before;
+  logic                                        lossless_keep;
   logic                                        next_lossless_bank;
   logic       [ NUM_BANKS-1:0]                 be_wait;
   logic                                        recent_bank;
@@ -227,15 +230,18 @@ module kf_buf_arb
 
   // Bank kept for the next read. The oldest lossless read left waiting that
   // is not held wins the next pick, unless an older held read is let go, so we
-  // keep its bank. Best-effort reads take turns with the writes of one bank,
-  // and lose a turn to lossless writes at most once in a row. Urgent drains
-  // count as lossless writes, and lossless writes that can go into the
-  // holding buffer put off no read. Held reads keep no bank, because the bank
-  // must take the drain that frees them.
+  // keep its bank. Held reads keep no bank, because the bank must take the
+  // drain that frees them, and an older held read of the same bank keeps it
+  // from younger reads too, or they would hold off that drain. Best-effort
+  // reads take turns with the writes of one bank only while no lossless read
+  // waits, and lose a turn to lossless writes at most once in a row. Urgent
+  // drains count as lossless writes, and lossless writes that can go into the
+  // holding buffer put off no read.
   always_comb begin
     rd_wait       = i_rd_valid & ~rd_served;
     rd_free       = rd_wait & ~rd_held;
     wait_lossless = rd_free & rd_lossless;
+    held_lossless = rd_wait & rd_held & rd_lossless;
     next_lossless = '0;
     before_next   = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -245,6 +251,8 @@ module kf_buf_arb
       end
     end
     next_lossless_bank = |(next_lossless & rd_in_bank[1]);
+    held_before = |(held_lossless & before_next & rd_in_bank[next_lossless_bank]);
+    lossless_keep = (wait_lossless != '0) && !held_before;
 
     for (int b = 0; b < NUM_BANKS; b++) begin
       lane_lossless[b]    = |(i_wr_valid & wr_lossless & wr_in_bank[b] & ~wr_held);
@@ -252,14 +260,15 @@ module kf_buf_arb
       wr_lossless_wait[b] = lane_lossless[b] || (hold_avail[b] && hold_urgent[b]);
     end
     recent_bank = rd_go ? rd_go_bank : last_rd_bank_r;
-    be_bank     = (be_wait == '1) ? !recent_bank : be_wait[1];
-    be_claim    = (wait_lossless == '0) && (be_wait != '0) && !(rd_go && (rd_go_bank == be_bank));
+    be_bank = (be_wait == '1) ? !recent_bank : be_wait[1];
+    be_claim    = ((rd_wait & rd_lossless) == '0) && (be_wait != '0) &&
+        !(rd_go && (rd_go_bank == be_bank));
 
     for (int b = 0; b < NUM_BANKS; b++) begin
       spill_ok[b] = !(|(i_wr_valid & wr_in_bank[1-b])) && hold_room[b] && !hold_urgent[b];
       put_off_nxt[b] = be_claim && (be_bank == b[0]) && wr_lossless_wait[b] && !spill_ok[b] &&
           !put_off_r[b];
-      keep[b] = ((wait_lossless != '0) && (next_lossless_bank == b[0])) ||
+      keep[b] = (lossless_keep && (next_lossless_bank == b[0])) ||
           (be_claim && (be_bank == b[0]) && !put_off_nxt[b]);
     end
   end
@@ -495,11 +504,11 @@ module kf_buf_arb
   a_lossless_read_oldest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_any_lossless |->
                    ((rd_cand & rd_lossless & rd_ahead[rd_index]) == '0));
-  // The oldest lossless read left waiting and not held is served in the next
-  // cycle, or else an older one that was held
+  // The oldest lossless read left waiting and not held, with no older held
+  // read of its bank, is served in the next cycle, or else an older one that
+  // was held
   a_lossless_read_next :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|next_lossless) |=>
-                   (|(rd_served & $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lossless_keep |=> (|(rd_served & $past(
       next_lossless | (i_rd_valid & rd_lossless & rd_held & before_next)
   ))));
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_lane_check

@@ -1664,6 +1664,123 @@ module tb_buf;
     end_test();
   endtask
 
+  // Ports 6 to 9 write lossless words of their own bank 0 cells while ports
+  // 0 and 2 to 5 stream lossless reads of bank 0, so bank 0 is kept for reads
+  // and the writes go into its holding buffer. Port 1 then reads the word of
+  // the last write taken. Held or not, it must be ready within the older
+  // lossless reads waiting, the drains of the buffer and two more cycles.
+  task automatic test_held_read_streams();
+    localparam int FILL = 40;
+    localparam int RUN = 60;
+    localparam int HELD_PORT = 1;
+    localparam int EXTRA = 2;
+    int ids[NUM_PORTS];
+    int next_word[NUM_PORTS];
+    logic [NUM_PORTS-1:0] writers;
+    logic [NUM_PORTS-1:0] readers;
+    cell_t last_cell;
+    int last_word;
+    int raised_at;
+    int older;
+    int ready_at;
+    int bound;
+    writers = NUM_PORTS'(10'b11_1100_0000);
+    readers = NUM_PORTS'(10'b00_0011_1101);
+    start_test("held_read_streams");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      make_frame(p, 1, 1, 1'b1, 1'b0, 1'b1, ids[p]);
+      check(fr_cells[ids[p]][0][0] == 1'b0, "frame not in bank 0");
+      next_word[p] = 0;
+    end
+    idle(2);
+    last_word = -1;
+    last_cell = '0;
+
+    // Fill the holding buffer under streaming reads
+    for (int i = 0; i < FILL; i++) begin
+      begin_cycle();
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (writers[p] && !wr_valid[p]) begin
+          wr_valid[p] = 1'b1;
+          wr_req[p].cell_id = fr_cells[ids[p]][0];
+          wr_req[p].word = WORD_IDX_W'(next_word[p] % WORDS_PER_CELL);
+          wr_req[p].lossless = 1'b1;
+          wr_req[p].data = rnd_word();
+          next_word[p]++;
+        end
+        if (readers[p] && !rd_valid[p]) begin
+          rd_valid[p] = 1'b1;
+          rd_req[p].cell_id = fr_cells[ids[p]][0];
+          rd_req[p].word = WORD_IDX_W'(rnd_range(0, WORDS_PER_CELL - 1));
+          rd_req[p].lossless = 1'b1;
+        end
+      end
+      end_cycle();
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (acc_wr[p]) begin
+          last_cell = wr_req[p].cell_id;
+          last_word = int'(wr_req[p].word);
+        end
+      end
+    end
+    check(last_word >= 0, "no lossless write taken under streaming reads");
+
+    // Held read among the streams, with no new writes
+    raised_at = -1;
+    ready_at = -1;
+    older = 0;
+    for (int i = 0; i < RUN; i++) begin
+      begin_cycle();
+      if (i == 0) begin
+        older = $countones(rd_valid & readers);
+        rd_valid[HELD_PORT] = 1'b1;
+        rd_req[HELD_PORT].cell_id = last_cell;
+        rd_req[HELD_PORT].word = WORD_IDX_W'(last_word);
+        rd_req[HELD_PORT].lossless = 1'b1;
+        raised_at = cyc;
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (readers[p] && !rd_valid[p]) begin
+          rd_valid[p] = 1'b1;
+          rd_req[p].cell_id = fr_cells[ids[p]][0];
+          rd_req[p].word = WORD_IDX_W'(rnd_range(0, WORDS_PER_CELL - 1));
+          rd_req[p].lossless = 1'b1;
+        end
+      end
+      end_cycle();
+      if (acc_rd[HELD_PORT] && (ready_at < 0)) ready_at = cyc;
+    end
+    bound = READY_LAT + older + HOLD_WORDS + EXTRA;
+    $display("tb_buf: held read among streams ready after %0d cycles, %0d older, bound %0d",
+             ready_at - raised_at, older, bound);
+    check(ready_at >= 0, "held lossless read never taken");
+    check((ready_at >= 0) && (ready_at - raised_at <= bound), $sformatf(
+          "held lossless read ready after %0d cycles, bound %0d", ready_at - raised_at, bound));
+
+    for (
+        int i = 0; (i < 200) && ((rd_valid & ~acc_rd) != '0 || (wr_valid & ~acc_wr) != '0); i++
+    ) begin
+      begin_cycle();
+      end_cycle();
+    end
+    idle(6);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      check(exp_rd[p].size() == 0, "word reads not answered");
+    end
+    begin_cycle();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rel_valid[p] = 1'b1;
+      rel_cell[p]  = fr_cells[ids[p]][0];
+    end
+    end_cycle();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      wait_credit(ids[p]);
+    end
+    idle(4);
+    check_empty();
+    end_test();
+  endtask
+
   // Best-effort writes and reads of both banks from eight ports, while port 9
   // raises a lossless read and port 8 a lossless write now and then, in
   // either bank. The lossless read waits at most one cycle for a write.
@@ -2298,6 +2415,7 @@ module tb_buf;
     test_two_write_lanes();
     test_read_put_off();
     test_held_words();
+    test_held_read_streams();
     test_lossless_two_lanes();
     test_oldest_first();
     test_one_read_many_ports();
