@@ -222,6 +222,77 @@ There is no timing exception. ``i_rst_n`` is timed like any other input;
 the false path in ``syn/synth.sh`` applies only to the synthesis timing
 step, before the reset has a buffer tree.
 
+Layout of the final RTL
+-----------------------
+
+The last round laid out units two side by side with four threads each, on a
+machine shared with simulation. ``kf_stats`` and ``kf_admit`` were laid out
+from the start, because no open change touched them, and ``kf_sched`` and
+``kf_eof_pipe`` once their RTL was final. Both ``kf_stats`` and ``kf_admit``
+had been stopped in global route before, so we read the flow's congestion
+report of global route (``5_1_grt.log``) before their long detailed routes.
+Neither has any overflow on any layer: total routing usage is 12.8% in
+``kf_stats`` and 20.6% in ``kf_admit``, so the earlier runs had been stopped
+only to free the machine, and the floorplan stays as it is. The figures are
+those of ``syn/pnr_report.py`` after parasitic extraction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells after layout
+     - Die (mm\ :sup:`2`)
+     - Setup slow / fast (ns)
+     - Hold slow / fast (ns)
+     - Router DRC, unrouted nets
+     - Wall time
+     - State
+   * - ``kf_sched``
+     - 3,233
+     - 0.44
+     - +0.349 / +2.998
+     - +0.303 / +0.189
+     - 0, 0
+     - 17 min
+     - passes
+   * - ``kf_stats``
+     - 45,768
+     - 1.35
+     - +0.607 / +4.902
+     - +0.440 / -0.200
+     - 0, 0
+     - 153 min
+     - fails hold at the fast corner
+   * - ``kf_eof_pipe``
+     - 10,750
+     - 1.10
+     - +0.238 / +3.294
+     - +0.531 / -0.128
+     - 0, 0
+     - 51 min
+     - fails hold at the fast corner
+   * - ``kf_admit``
+     - not reached
+     - 1.44
+     - not reached
+     - not reached
+     - 26,233 after the third detailed route iteration
+     - over 3.5 hours
+     - stopped with the session in detailed route
+
+``kf_stats`` and ``kf_eof_pipe`` fail hold at the fast corner only at
+outputs: 27 in ``kf_stats`` (``o_hit`` at -0.200 ns, 25 bits of ``o_rdata``
+and ``o_evt_drop``) and ``o_own_sa`` and ``o_eod_desc`` bits in
+``kf_eof_pipe`` (worst -0.128 ns). Their launching flops sit near the pins
+and see less clock tree than the mean (0.41 ns in ``kf_stats``, against the
+port clock's 0.743 ns), and the check adds 0.25 ns of uncertainty and the
+0.2 ns minimum output delay. Hold repair after global route put delay cells
+on these paths but left them short after extraction. ``kf_admit`` has no
+congestion, but its detailed route went from 42,200 violations after the
+first iteration to 26,233 after the third and had not finished when the
+session ended, so it gives no figure. The other units were not laid out on
+the final RTL.
+
 Results
 -------
 

@@ -78,12 +78,12 @@ or more each and can be left out with `make test PYTEST_ARGS='-m "not long"'`.
 The top-level tests run in parallel workers (pytest-xdist), half as many
 as `JOBS`, which defaults to the number of cores. CI runs `bash .ci/run`,
 which installs tshark, scapy, pytest and pytest-xdist and then runs
-`make lint elab test mutants formal coverage`, which took 40 minutes on
-eight cores with an empty HOME on a clean clone.
+`make lint elab test mutants formal coverage`, which took 32 minutes on
+eight cores with an empty HOME on a clean clone, beside two layout runs.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang `-Wextra` on the top level |
+| `make lint` | Verilator `-Wall` and slang `-Wextra` on the top level, Verible format of every RTL file |
 | `make elab` | Yosys reads the design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | unit testbenches, register header check, all top-level pytest tests |
 | `make formal` | every SymbiYosys proof |
@@ -117,40 +117,33 @@ column is the requirement.
 | Lossless frame to a busy port | one maximum-size frame | 377 cycles, limit 426 | `make test` (`test_busy_port_latency`) |
 | Lossless frame to an idle port, ten 65-byte lossless frames ending in one cycle while eight busy ports pick their next frames together | 40 cycles | first cells split over both banks: 28 to 35 cycles to idle port 1 over the nine sources, 35 to port 0. All ten first cells in one bank: 28 to 40 cycles to idle port 1, 28 to 40 to port 0, over both banks and the nine sources | `make test` (`test_idle_port_pick_collision`, `test_idle_port_pick_collision_one_bank`) |
 | Lossless frame to a busy port that becomes eligible around the port's next pick, swept over the end of the frame in progress | one maximum-size frame: 1,038 cycles at 1 Gb/s, 424 at full AXI rate | 1,022 to 1,026 cycles at 1 Gb/s, 408 to 409 at full AXI rate | `make test` (`test_busy_port_pick_ahead`, `test_pick.py`) |
-| RTL line and branch coverage, top-level tests | 90% | 98.7% of lines, 98.7% of branches, 34 of 34 cover points of the test plan reached | `make coverage` |
+| RTL line and branch coverage, top-level tests | 90% | 99.2% of lines, 99.3% of branches, 34 of 34 cover points of the test plan reached | `make coverage` |
 | Proofs at reduced sizes | pass | 12 of 12 tasks: scheduler wait bound and free list unbounded, buffer cells and counts bounded at depth 13 to 19, duplicate discard exactly-once bounded at depth 20 | `make formal` |
 | Murphi models of the duplicate discard | no error | 642,072 and 9,837,841 states, no error | `make model` |
-| Layout of every unit at full size on IHP SG13G2, routed, both corners | every net routed, no router DRC violation, no negative setup or hold slack | not met: no unit finished layout on the final RTL. With the port clock constraints, after clock tree synthesis (flow report, slow corner, RTL before the last admission and statistics changes): `kf_admit` +0.05 ns, `kf_stats` +0.05 ns, `kf_eof_pipe` +1.20 ns, `kf_sched` +0.49 ns. The last finished unit layout is `kf_egr_port` on the earlier RTL (routed, 0 DRC violations, setup +2.859 ns slow and +3.996 ns fast, hold +0.708 and +0.052 ns) (`doc/layout.rst`) | `make pnr` |
-| All 30 mutants | killed, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent with eqy (m03), 2 waived (m25, m35). m06 and m14 left the table with their lines, and m34 and m35 were drawn in their place | `make mutants` |
+| Layout of every unit at full size on IHP SG13G2, routed, both corners | every net routed, no router DRC violation, no negative setup or hold slack | not met. On the final RTL: `kf_sched` passes (0 DRC, setup +0.349 ns slow, +2.998 ns fast, hold +0.303 and +0.189 ns). `kf_stats` and `kf_eof_pipe` are routed with 0 DRC and positive setup (+0.607 and +0.238 ns slow) but fail hold at the fast corner at outputs (-0.200 and -0.128 ns). `kf_admit` had no congestion and was still in detailed route when the session ended. The other units were not laid out on the final RTL (`doc/layout.rst`) | `make pnr` |
+| All 30 mutants | killed, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent with eqy (m03), 2 waived (m25, m35). m17 left the table with its line, and m36 was drawn in its place | `make mutants` |
 | Synthesized netlist from X in Icarus, idle inputs | every control output known after reset | known from the first cycle after reset through the table clear and 500 cycles past it, on the netlist of the earlier RTL | `make gate` |
 | Top-level tests on the synthesized netlist | one test passes | 3 of 3 passed (`test_unicast_full_rate`, `test_forward_mask`, `test_copies_same_cycle[prp]`) on the netlist of the earlier RTL | `make gate` |
 | Full-size synthesis on IHP SG13G2, timed after the floorplan step | 80 MHz | on the earlier RTL: 511,252 instances (422,016 after synthesis, the rest tie cells), 70 SRAM macros, 23.60 mm² (macros 15.02 mm²); worst setup slack +2.204 ns slow, +5.868 ns fast; hold -0.993 ns at SRAM inputs before the clock tree. Not run on the final RTL (`doc/synthesis.rst`) | `make synth` |
 
 ## Known issues
 
-- `make pnr` has not passed. The unit constraints now time the ports against
-  a port clock whose latency is the unit's own mean insertion delay at the
-  fast corner (`doc/layout.rst`). With them, clock tree synthesis left
-  `kf_admit` at +0.05 ns (`i_eod_desc` into the queue usage counters),
-  `kf_stats` at +0.05 ns (`i_addr` through the counter read multiplexer),
-  `kf_eof_pipe` at +1.20 ns and `kf_sched` at +0.49 ns. The admission and
-  statistics paths were then restructured (descriptor registered and
-  forwarded, counter read in two steps) and the buffer manager's `o_rd_data`
-  now comes from a flop, but none of these was laid out again, so the +0.3 ns
-  margin asked for before a long run is not shown for them. `kf_ddt` was laid
-  out again on the current RTL and was stopped after more than two hours in
-  global route, in its congestion iterations. No unit finished layout on
-  the final RTL, so there is no routed figure of the final design. The last
-  complete unit layout is `kf_egr_port` on the earlier RTL (`doc/layout.rst`).
+- `make pnr` has not passed. On the final RTL only `kf_sched` passes.
+  `kf_stats` (third layout) and `kf_eof_pipe` are routed with no DRC
+  violation and positive setup, but fail hold at the fast corner at outputs
+  whose flops see less clock tree than the port clock's latency, the mean
+  insertion delay (-0.200 ns on 27 outputs of `kf_stats`, -0.128 ns on
+  `o_own_sa` and `o_eod_desc` bits of `kf_eof_pipe`). `kf_admit` was still in detailed route when the session ended. `kf_ddt`,
+  `kf_buf_mgr`, `kf_queue_mgr`, `kf_regs`, `kf_ing_port`, `kf_egr_port` and
+  `kf_egr_port_ring` were not laid out on the final RTL (`doc/layout.rst`).
 - The port clock takes the fast corner's mean insertion delay, so input setup
   at the slow corner stays optimistic by the difference of the two means
   (0.24 ns in `kf_sched`, 0.36 ns in `kf_eof_pipe`, 0.43 ns in `kf_admit`,
   0.46 ns in `kf_stats`). Paths between units are checked only as port
   budgets, and the interlink ingress port and the top level are not laid
   out.
-- The full-size synthesis and the gate-level checks ran on the RTL before
-  this round of changes (`doc/synthesis.rst`, `doc/gate.rst`). A run on the
-  final RTL was started and stopped to free the machine.
+- The full-size synthesis and the gate-level checks ran on an earlier RTL
+  (`doc/synthesis.rst`, `doc/gate.rst`) and were not run on the final RTL.
 - Hold is negative (-0.993 ns at the slow corner) at the inputs of the SRAM
   macros in the last full-size synthesis, before there is a clock tree.
   `make synth` reports it and leaves it to the layout flow's hold repair.
