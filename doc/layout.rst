@@ -565,9 +565,9 @@ constraint because the unit runs cannot know the top-level tree.
 Not run
 -------
 
-Only ``kf_egr_port`` finished its layout, so the other units have no
-routed timing, DRC count or unrouted net count, and ``syn/pnr_report.py``
-has read one complete set of reports. ``make pnr`` does not lay out the top level, and
+On the final RTL only ``kf_sched``, ``kf_stats`` and ``kf_eof_pipe``
+finished their layouts, so the other units have no routed timing, DRC count
+or unrouted net count of the final RTL. ``make pnr`` does not lay out the top level, and
 nothing checks the paths between units. The interlink ingress port (port 8)
 is not laid out. The layout is checked by the router's DRC and a power grid
 connectivity check only. Neither the GDS merge nor KLayout DRC, LVS or IR
