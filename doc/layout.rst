@@ -276,9 +276,9 @@ those of ``syn/pnr_report.py`` after parasitic extraction.
      - 1.44
      - not reached
      - not reached
-     - 26,233 after the third detailed route iteration
-     - over 3.5 hours
-     - stopped with the session in detailed route
+     - 2 after 19 detailed route iterations
+     - over 4 hours
+     - still in detailed route when the session ended
 
 ``kf_stats`` and ``kf_eof_pipe`` fail hold at the fast corner only at
 outputs: 27 in ``kf_stats`` (``o_hit`` at -0.200 ns, 25 bits of ``o_rdata``
@@ -288,9 +288,9 @@ and see less clock tree than the mean (0.41 ns in ``kf_stats``, against the
 port clock's 0.743 ns), and the check adds 0.25 ns of uncertainty and the
 0.2 ns minimum output delay. Hold repair after global route put delay cells
 on these paths but left them short after extraction. ``kf_admit`` has no
-congestion, but its detailed route went from 42,200 violations after the
-first iteration to 26,233 after the third and had not finished when the
-session ended, so it gives no figure. The other units were not laid out on
+congestion. Its detailed route went from 42,200 violations after the first
+iteration to 1,222 after the fourth and 2 after the nineteenth, and it had
+not finished when the session ended, so it gives no routed figure. The other units were not laid out on
 the final RTL.
 
 Results

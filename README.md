@@ -120,7 +120,7 @@ column is the requirement.
 | RTL line and branch coverage, top-level tests | 90% | 99.2% of lines, 99.3% of branches, 34 of 34 cover points of the test plan reached | `make coverage` |
 | Proofs at reduced sizes | pass | 12 of 12 tasks: scheduler wait bound and free list unbounded, buffer cells and counts bounded at depth 13 to 19, duplicate discard exactly-once bounded at depth 20 | `make formal` |
 | Murphi models of the duplicate discard | no error | 642,072 and 9,837,841 states, no error | `make model` |
-| Layout of every unit at full size on IHP SG13G2, routed, both corners | every net routed, no router DRC violation, no negative setup or hold slack | not met. On the final RTL: `kf_sched` passes (0 DRC, setup +0.349 ns slow, +2.998 ns fast, hold +0.303 and +0.189 ns). `kf_stats` and `kf_eof_pipe` are routed with 0 DRC and positive setup (+0.607 and +0.238 ns slow) but fail hold at the fast corner at outputs (-0.200 and -0.128 ns). `kf_admit` had no congestion and was still in detailed route when the session ended. The other units were not laid out on the final RTL (`doc/layout.rst`) | `make pnr` |
+| Layout of every unit at full size on IHP SG13G2, routed, both corners | every net routed, no router DRC violation, no negative setup or hold slack | not met. On the final RTL: `kf_sched` passes (0 DRC, setup +0.349 ns slow, +2.998 ns fast, hold +0.303 and +0.189 ns). `kf_stats` and `kf_eof_pipe` are routed with 0 DRC and positive setup (+0.607 and +0.238 ns slow) but fail hold at the fast corner at outputs (-0.200 and -0.128 ns). `kf_admit` had no congestion and was still in detailed route, at 2 violations after 19 iterations, when the session ended. The other units were not laid out on the final RTL (`doc/layout.rst`) | `make pnr` |
 | All 30 mutants | killed, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent with eqy (m03), 2 waived (m25, m35). m17 left the table with its line, and m36 was drawn in its place | `make mutants` |
 | Synthesized netlist from X in Icarus, idle inputs | every control output known after reset | known from the first cycle after reset through the table clear and 500 cycles past it, on the netlist of the earlier RTL | `make gate` |
 | Top-level tests on the synthesized netlist | one test passes | 3 of 3 passed (`test_unicast_full_rate`, `test_forward_mask`, `test_copies_same_cycle[prp]`) on the netlist of the earlier RTL | `make gate` |
@@ -133,7 +133,7 @@ column is the requirement.
   violation and positive setup, but fail hold at the fast corner at outputs
   whose flops see less clock tree than the port clock's latency, the mean
   insertion delay (-0.200 ns on 27 outputs of `kf_stats`, -0.128 ns on
-  `o_own_sa` and `o_eod_desc` bits of `kf_eof_pipe`). `kf_admit` was still in detailed route when the session ended. `kf_ddt`,
+  `o_own_sa` and `o_eod_desc` bits of `kf_eof_pipe`). `kf_admit` was still in detailed route, at 2 violations after 19 iterations, when the session ended. `kf_ddt`,
   `kf_buf_mgr`, `kf_queue_mgr`, `kf_regs`, `kf_ing_port`, `kf_egr_port` and
   `kf_egr_port_ring` were not laid out on the final RTL (`doc/layout.rst`).
 - The port clock takes the fast corner's mean insertion delay, so input setup
