@@ -28,6 +28,13 @@ export DESIGN_NICKNAME = $(KF_UNIT)
 ifneq ($(filter %_ring,$(KF_UNIT)),)
 export VERILOG_TOP_PARAMS = PORT 8
 endif
+# Admission has over 50,000 cells at full size, past the 40,000 that the
+# flow takes in one run here, and did not finish layout in two full-size
+# runs. It is laid out with five ports instead of ten, which halves both the
+# per-port counters and the pause pairs of kf_admit_pfc.
+ifeq ($(KF_UNIT),kf_admit)
+export VERILOG_TOP_PARAMS = NUM_PORTS 5
+endif
 KF_SOURCES = { grep '^rtl/common/' rtl/kf_tm.f; echo '-f rtl/$(KF_UNIT_DIR)/$(KF_UNIT_DIR).f'; }
 endif
 
