@@ -30,7 +30,10 @@ paused and sends frames of other priorities past the held ones. The delay of
 that keeps to it. An egress MAC
 can take beats at 1 Gb/s with the gap, preamble and FCS of every frame, and
 its partner can pause and release priorities on ``i_pause_state`` on a random
-schedule of its own.
+schedule of its own. Pause commands given in one cycle all take effect, the
+last one of a port holding, and they land with the schedule's own changes at
+the next rising edge, because the testbench drives ``i_pause_state`` whole on
+the falling edge.
 
 The runner (``dv/top/kftm_sim.py``) replays the log on the model
 (``dv/model/kf_model.py``) in the order the frames completed, and the test
@@ -154,6 +157,10 @@ Test plan
        headroom cell and by crossing ``XOFF``, at distances of -60 to +54
        cycles, with the request checked never to fall while either pair is
        in XOFF
+   * - ``test_pause_together.py``
+     - several pause commands in one cycle, to three egress ports and twice to
+       one of them, now and a set number of cycles later, with multicast
+       frames of paused and free classes queued on all three
    * - ``test_ingress_hold.py``
      - ``PORT_CTRL`` writes landing while a first beat waits in the ingress
        hold register under write contention

@@ -224,8 +224,15 @@ class TmModel:
             self._serve(port)
 
     def pause(self, port, mask):
-        self.pause_state[port] = mask & 0xFF
-        self._serve(port)
+        self.pause_together([(port, mask)])
+
+    def pause_together(self, commands):
+        """Pause commands (port, mask) of one cycle. The last mask of a port holds, and the
+        ports serve only once every mask is in place."""
+        for port, mask in commands:
+            self.pause_state[port] = mask & 0xFF
+        for port in dict(commands):
+            self._serve(port)
 
     def pause_req(self, port):
         if not self.port_reg(port, rm.PORT_CTRL) & rm.PAUSE_EN:

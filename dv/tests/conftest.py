@@ -69,8 +69,24 @@ class Bench:
             self.stim.pace(port, mode)
 
     def pause(self, port, mask):
-        mark = self.action(lambda model: model.pause(port, mask))
-        self.stim.pause(port, mask)
+        return self.pause_together([(port, mask)])
+
+    def pause_together(self, commands):
+        """Pause commands (port, mask) given in one cycle, in order, so the last one of a
+        port wins."""
+        mark = self.action(lambda model: model.pause_together(commands))
+        for port, mask in commands:
+            self.stim.pause(port, mask)
+        return mark
+
+    def pause_later(self, commands, delay):
+        """Pause commands given in one cycle that take effect delay cycles later, as the
+        same commands given delay cycles later would. The model applies them in that cycle."""
+        mark = self.action(lambda model: None)
+        for port, mask in commands:
+            self.stim.pause(port, mask, delay)
+        self.at_log(lambda log: (log.apb[mark].cycle + delay, -1),
+                    lambda model: model.pause_together(commands))
         return mark
 
     def hold(self, port):

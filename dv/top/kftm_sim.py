@@ -94,6 +94,8 @@ class Stim:
     def pause(self, port, mask, delay=None):
         """Pause state of an egress port, changed delay cycles after the command when given,
         while the commands that follow go on."""
+        assert 0 <= port < NUM_PORTS and 0 <= mask <= 0xFF
+        assert delay is None or delay >= 0
         tail = "" if delay is None else f" {delay}"
         self.lines.append(f"pause {port} {mask:x}{tail}")
 

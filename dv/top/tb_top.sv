@@ -121,10 +121,12 @@ module tb_top;
   int egress_percent[NUM_PORTS];
   int egress_frame_beats[NUM_PORTS];
 
-  // Pause schedule of each egress link partner, per priority
+  // Pause state of each egress link partner: the bits of the last pause command of the
+  // port, and those of its schedule
   bit pause_sched_on[NUM_PORTS][NUM_PRIOS];
   int pause_sched_range[NUM_PORTS][NUM_PRIOS][4];
   logic [NUM_PORTS-1:0][NUM_PRIOS-1:0] pause_fixed;
+  logic [NUM_PORTS-1:0][NUM_PRIOS-1:0] pause_scheduled;
 
   function automatic void log_line(string text);
     $fdisplay(log_fd, "%s", text);
@@ -388,27 +390,22 @@ module tb_top;
   end
 
   // Egress link partners on a pause schedule. Each scheduled priority is paused and released
-  // for random spans drawn from its ranges, and the bits given by the pause command are added.
+  // for random spans drawn from its ranges.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_partner
     logic [NUM_PRIOS-1:0] scheduled;
     longint flip[NUM_PRIOS];
-    bit active;
-    bit driving;
 
     initial begin
       scheduled = '0;
-      driving = 1'b0;
       foreach (flip[prio]) flip[prio] = 0;
       forever begin
         @(posedge clk);
-        active = 1'b0;
         for (int prio = 0; prio < NUM_PRIOS; prio++) begin
           if (!pause_sched_on[p][prio]) begin
             scheduled[prio] = 1'b0;
             flip[prio] = cycle + 1;
             continue;
           end
-          active = 1'b1;
           if (cycle + 1 >= flip[prio]) begin
             scheduled[prio] = !scheduled[prio];
             if (scheduled[prio]) begin
@@ -420,9 +417,22 @@ module tb_top;
             end
           end
         end
-        // One more write once the schedule stops hands the bits back to the pause command
-        if (active || driving) pause_state[p] <= pause_fixed[p] | scheduled;
-        driving = active;
+        pause_scheduled[p] = scheduled;
+      end
+    end
+  end
+
+  // Pause state to the DUT. Every change is made right after a rising edge, so we drive the
+  // whole vector on the falling edge. A nonblocking write of one port per command kept only
+  // the last of several commands in one cycle in our simulator.
+  initial begin
+    pause_fixed = '0;
+    pause_scheduled = '0;
+    pause_state = '0;
+    forever begin
+      @(negedge clk);
+      if (pause_state !== (pause_fixed | pause_scheduled)) begin
+        pause_state <= pause_fixed | pause_scheduled;
       end
     end
   end
@@ -562,7 +572,6 @@ module tb_top;
       begin
         repeat (delay) @(posedge clk);
         pause_fixed[port] = mask;
-        pause_state[port] <= mask;
       end
     join_none
   endtask
@@ -645,6 +654,21 @@ module tb_top;
     endcase
   endfunction
 
+  // A port, priority or mask out of range would index past the arrays and be dropped unseen
+  function automatic bit out_of_range(ref string words[$]);
+    int port;
+    port = words[1].atoi();
+    case (words[0])
+      "pace", "ready", "pfc", "beat", "rxbeat": return port < 0 || port >= NUM_PORTS;
+      "pause": return port < 0 || port >= NUM_PORTS || words[2].atohex() >= (1 << NUM_PRIOS);
+      "psched": begin
+        if (port < 0 || port >= NUM_PORTS) return 1'b1;
+        return words[2] != "off" && (words[2].atoi() < 0 || words[2].atoi() >= NUM_PRIOS);
+      end
+      default: return 1'b0;
+    endcase
+  endfunction
+
   initial begin
     string stim_name;
     string log_name;
@@ -664,8 +688,6 @@ module tb_top;
     pwdata = '0;
     pstrb = '0;
     pprot = '0;
-    pause_state = '0;
-    pause_fixed = '0;
     foreach (ingress_count[port]) begin
       partner_delay[port] = -1;
       foreach (pause_sched_on[port][prio]) pause_sched_on[port][prio] = 1'b0;
@@ -706,6 +728,10 @@ module tb_top;
         tb_error($sformatf("stimulus line %0d not understood", line_number));
         $fatal(1, "tb_top: bad stimulus line %0d: %s", line_number, line);
       end
+      if (out_of_range(words)) begin
+        tb_error($sformatf("stimulus line %0d out of range", line_number));
+        $fatal(1, "tb_top: stimulus line %0d out of range: %s", line_number, line);
+      end
 
       if (words[0] != "cfg" && words[0] != "rd") apb_release();
 
@@ -739,7 +765,6 @@ module tb_top;
             pause_later(words[1].atoi(), NUM_PRIOS'(words[2].atohex()), words[3].atoi());
           end else begin
             pause_fixed[words[1].atoi()] = NUM_PRIOS'(words[2].atohex());
-            pause_state[words[1].atoi()] <= NUM_PRIOS'(words[2].atohex());
           end
         end
         "pfc": partner_delay[words[1].atoi()] = words[2] == "off" ? -1 : words[2].atoi();
