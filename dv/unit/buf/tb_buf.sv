@@ -1120,6 +1120,101 @@ module tb_buf;
     return fr_cells[id][0];
   endfunction
 
+  // Frames of one cell in bank 0, one from each port
+  task automatic make_bank0_frames(output int ids[NUM_PORTS], input logic [NUM_PORTS-1:0] lossless);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      make_frame(p, 1, 1, lossless[p], 1'b0, 1'b1, ids[p]);
+      check(fr_cells[ids[p]][0][0] == 1'b0, "frame not in bank 0");
+    end
+    idle(2);
+  endtask
+
+  // A one-cell frame whose allocation is driven in this cycle
+  function automatic int alloc_one_cell_frame(input int port, input pool_t pool, input bit bank);
+    int id;
+    id = new_frame(port);
+    fr_plan[id] = 1;
+    live_frames++;
+    drive_alloc(port, pool, bank, 1'b1, '0, id, 1'b0);
+    return id;
+  endfunction
+
+  task automatic finish_now(input int id, input int count);
+    begin_cycle();
+    fr_state[id] = FR_PIPE;
+    drive_fin(id, count);
+    end_cycle();
+  endtask
+
+  function automatic void check_reset_outputs(input string when);
+    check(cell_rsp_valid == '0, {"allocation answer ", when});
+    check(rd_rsp == '0 && meta_rd_rsp == '0 && link_rd_rsp == '0, {"read answer ", when});
+    check(!credit_valid, {"credit ", when});
+    check(32'(free_cells) == NUM_CELLS, {"free cells ", when});
+    check(fin_ready, {"finish not ready ", when});
+  endfunction
+
+  // Wait up to limit cycles for the raised reads and writes to be taken
+  task automatic drain_requests(input int limit);
+    for (
+        int i = 0; (i < limit) && ((rd_valid & ~acc_rd) != '0 || (wr_valid & ~acc_wr) != '0); i++
+    ) begin
+      begin_cycle();
+      end_cycle();
+    end
+    idle(6);
+  endtask
+
+  // Lossless reads of random words of the own cell, from every reader that is down
+  function automatic void raise_stream_reads(input int ids[NUM_PORTS],
+                                             input logic [NUM_PORTS-1:0] readers);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (readers[p] && !rd_valid[p]) begin
+        rd_valid[p] = 1'b1;
+        rd_req[p].cell_id = fr_cells[ids[p]][0];
+        rd_req[p].word = WORD_IDX_W'(rnd_range(0, WORDS_PER_CELL - 1));
+        rd_req[p].lossless = 1'b1;
+      end
+    end
+  endfunction
+
+  function automatic void check_reads_answered();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      check(exp_rd[p].size() == 0, "word reads not answered");
+    end
+  endfunction
+
+  // Release ids[p] from every port p in ports, all in one cycle, then wait
+  // for the credits and check that every cell is free again
+  task automatic release_and_drain(input int ids[NUM_PORTS], input logic [NUM_PORTS-1:0] ports);
+    begin_cycle();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (ports[p]) begin
+        rel_valid[p] = 1'b1;
+        rel_cell[p]  = fr_cells[ids[p]][0];
+      end
+    end
+    end_cycle();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (ports[p]) begin
+        wait_credit(ids[p]);
+      end
+    end
+    idle(4);
+    check_empty();
+  endtask
+
+  // Agents on for a number of cycles, then drained to an empty buffer
+  task automatic run_agents(input int cycles);
+    agents_on = 1'b1;
+    ing_start = 1'b1;
+    idle(cycles);
+    ing_start = 1'b0;
+    wait_quiet(100_000);
+    check_empty();
+    agents_on = 1'b0;
+  endtask
+
   // Tests
 
   task automatic test_first_cycle_after_reset();
@@ -1131,19 +1226,12 @@ module tb_buf;
     idle(3);
     // State is back to reset
     begin_cycle();
-    check(cell_rsp_valid == '0, "allocation answer in reset");
-    check(rd_rsp == '0 && meta_rd_rsp == '0 && link_rd_rsp == '0, "read answer in reset");
-    check(!credit_valid, "credit in reset");
-    check(32'(free_cells) == NUM_CELLS, "free cells in reset");
-    check(fin_ready, "finish not ready in reset");
+    check_reset_outputs("in reset");
     model_reset();
     agents_reset();
     // First cycle out of reset: an allocation, a word write and a finish-ready look
     rst_n = 1'b1;
-    id = new_frame(3);
-    fr_plan[id] = 1;
-    live_frames++;
-    drive_alloc(3, POOL_GUAR, 1'b1, 1'b1, '0, id, 1'b0);
+    id = alloc_one_cell_frame(3, POOL_GUAR, 1'b1);
     wr_valid[3] = 1'b1;
     wr_req[3].cell_id = cell_t'(1);
     wr_req[3].word = '0;
@@ -1160,10 +1248,7 @@ module tb_buf;
     for (int w = 1; w < WORDS_PER_CELL; w++) begin
       direct_write(3, cell_t'(1), w, 1'b0);
     end
-    begin_cycle();
-    fr_state[id] = FR_PIPE;
-    drive_fin(id, 1);
-    end_cycle();
+    finish_now(id, 1);
     idle(2);
     // Read it back on port 0 and release
     for (int w = 0; w < WORDS_PER_CELL; w++) begin
@@ -1236,19 +1321,19 @@ module tb_buf;
   // Metadata and link reads of four ports raised in one cycle, one of each
   // lossless
   task automatic test_lossless_table_first();
-    int ids[4];
+    int ids[NUM_PORTS];
     start_test("lossless_table_first");
-    for (int k = 0; k < 4; k++) begin
-      make_frame(k, 2, 1, 1'b0, 1'(k), 1'b1, ids[k]);
+    for (int p = 1; p <= 4; p++) begin
+      make_frame(p - 1, 2, 1, 1'b0, 1'(p - 1), 1'b1, ids[p]);
     end
     idle(2);
     begin_cycle();
     for (int p = 1; p <= 4; p++) begin
       meta_rd_valid[p] = 1'b1;
-      meta_rd_cell[p] = fr_cells[ids[p-1]][0];
+      meta_rd_cell[p] = fr_cells[ids[p]][0];
       meta_rd_lossless[p] = (p == 4);
       link_rd_valid[p] = 1'b1;
-      link_rd_cell[p] = fr_cells[ids[p-1]][0];
+      link_rd_cell[p] = fr_cells[ids[p]][0];
       link_rd_lossless[p] = (p == 2);
     end
     end_cycle();
@@ -1262,17 +1347,7 @@ module tb_buf;
     check((exp_meta[4].size() == 0) && (exp_link[2].size() == 0), "table reads not answered");
     meta_rd_lossless = '0;
     link_rd_lossless = '0;
-    begin_cycle();
-    for (int p = 1; p <= 4; p++) begin
-      rel_valid[p] = 1'b1;
-      rel_cell[p]  = fr_cells[ids[p-1]][0];
-    end
-    end_cycle();
-    for (int k = 0; k < 4; k++) begin
-      wait_credit(ids[k]);
-    end
-    idle(4);
-    check_empty();
+    release_and_drain(ids, NUM_PORTS'(5'b11110));
     end_test();
   endtask
 
@@ -1324,17 +1399,7 @@ module tb_buf;
     idle(6);
     check((rd_valid == '0) && (meta_rd_valid == '0), "reads left waiting");
     meta_rd_lossless = '0;
-    begin_cycle();
-    for (int p = 1; p <= last; p++) begin
-      rel_valid[p] = 1'b1;
-      rel_cell[p]  = fr_cells[ids[p]][0];
-    end
-    end_cycle();
-    for (int p = 1; p <= last; p++) begin
-      wait_credit(ids[p]);
-    end
-    idle(4);
-    check_empty();
+    release_and_drain(ids, ~NUM_PORTS'(1));
     end_test();
   endtask
 
@@ -1357,11 +1422,7 @@ module tb_buf;
     last = NUM_PORTS - 1;
     busy = NUM_PORTS'((1 << last) - 1);
     start_test("class_across_sides");
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      make_frame(p, 1, 1, 1'b0, 1'b0, 1'b1, ids[p]);
-      check(fr_cells[ids[p]][0][0] == 1'b0, "frame not in bank 0");
-    end
-    idle(2);
+    make_bank0_frames(ids, '0);
     raised_at = -1;
     next_raise = 8;
     is_write = 1'b0;
@@ -1404,28 +1465,12 @@ module tb_buf;
         next_raise = i + rnd_range(1, 4);
       end
     end
-    for (
-        int i = 0; (i < 50) && ((rd_valid & ~acc_rd) != '0 || (wr_valid & ~acc_wr) != '0); i++
-    ) begin
-      begin_cycle();
-      end_cycle();
-    end
-    idle(6);
+    drain_requests(50);
     $display("tb_buf: %0d lossless writes, %0d lossless reads, %0d of them held one cycle",
              lossless_writes, lossless_reads, held_reads);
     check((lossless_writes >= 5) && (lossless_reads >= 5), "too few lossless requests");
     check(held_reads > 0, "no lossless read met a write in its bank");
-    begin_cycle();
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      rel_valid[p] = 1'b1;
-      rel_cell[p]  = fr_cells[ids[p]][0];
-    end
-    end_cycle();
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      wait_credit(ids[p]);
-    end
-    idle(4);
-    check_empty();
+    release_and_drain(ids, '1);
     end_test();
   endtask
 
@@ -1516,20 +1561,8 @@ module tb_buf;
       end
     end
     idle(6);
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      check(exp_rd[p].size() == 0, "word reads not answered");
-    end
-    begin_cycle();
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      rel_valid[p] = 1'b1;
-      rel_cell[p]  = fr_cells[ids[p]][0];
-    end
-    end_cycle();
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      wait_credit(ids[p]);
-    end
-    idle(4);
-    check_empty();
+    check_reads_answered();
+    release_and_drain(ids, '1);
     end_test();
   endtask
 
@@ -1551,11 +1584,7 @@ module tb_buf;
     logic [NUM_PORTS-1:0] writers;
     writers = NUM_PORTS'((1 << WRITERS) - 1);
     start_test("read_put_off");
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      make_frame(p, 1, 1, p < WRITERS, 1'b0, 1'b1, ids[p]);
-      check(fr_cells[ids[p]][0][0] == 1'b0, "frame not in bank 0");
-    end
-    idle(2);
+    make_bank0_frames(ids, writers);
     for (int i = 0; i < RUN; i++) begin
       begin_cycle();
       keep_raised(ids, writers, ~writers, 1'b1, NUM_PORTS, 0, 1, 100);
@@ -1580,13 +1609,7 @@ module tb_buf;
       end
     end
     idle_cycles = (RUN - 8) - reads - writes;
-    for (
-        int i = 0; (i < 50) && ((rd_valid & ~acc_rd) != '0 || (wr_valid & ~acc_wr) != '0); i++
-    ) begin
-      begin_cycle();
-      end_cycle();
-    end
-    idle(6);
+    drain_requests(50);
     $display("tb_buf: put-off %0d reads, %0d lossless writes, at most %0d writes in a row", reads,
              writes, longest);
     check((idle_cycles <= HOLD_WORDS + 1) && (idle_cycles >= -(HOLD_WORDS + 1)), $sformatf(
@@ -1594,17 +1617,7 @@ module tb_buf;
     check(longest <= 2, $sformatf("%0d bank cycles in a row went to writes", longest));
     check(reads >= (RUN - 8) / 3 - 1, "best-effort reads got less than a third of the bank");
     check(writes >= (RUN - 8) / 2, "lossless writes got too little of the bank");
-    begin_cycle();
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      rel_valid[p] = 1'b1;
-      rel_cell[p]  = fr_cells[ids[p]][0];
-    end
-    end_cycle();
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      wait_credit(ids[p]);
-    end
-    idle(4);
-    check_empty();
+    release_and_drain(ids, '1);
     end_test();
   endtask
 
@@ -1623,11 +1636,7 @@ module tb_buf;
     logic [NUM_PORTS-1:0] writers;
     writers = NUM_PORTS'((1 << WRITERS) - 1);
     start_test("held_words");
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      make_frame(p, 1, 1, p < WRITERS, 1'b0, 1'b1, ids[p]);
-      check(fr_cells[ids[p]][0][0] == 1'b0, "frame not in bank 0");
-    end
-    idle(2);
+    make_bank0_frames(ids, writers);
     pairs = 0;
     reads = 0;
     for (int i = 0; i < RUN; i++) begin
@@ -1637,30 +1646,12 @@ module tb_buf;
       if ($countones(acc_wr) == 2) pairs++;
       if (acc_rd != '0) reads++;
     end
-    for (
-        int i = 0; (i < 100) && ((rd_valid & ~acc_rd) != '0 || (wr_valid & ~acc_wr) != '0); i++
-    ) begin
-      begin_cycle();
-      end_cycle();
-    end
-    idle(6);
+    drain_requests(100);
     $display("tb_buf: held words %0d reads, %0d cycles with two writes of bank 0", reads, pairs);
     check(pairs > 0, "bank 0 never took two writes in one cycle");
     check(reads >= RUN / 4, "reads of rewritten words starved");
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      check(exp_rd[p].size() == 0, "word reads not answered");
-    end
-    begin_cycle();
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      rel_valid[p] = 1'b1;
-      rel_cell[p]  = fr_cells[ids[p]][0];
-    end
-    end_cycle();
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      wait_credit(ids[p]);
-    end
-    idle(4);
-    check_empty();
+    check_reads_answered();
+    release_and_drain(ids, '1);
     end_test();
   endtask
 
@@ -1687,18 +1678,17 @@ module tb_buf;
     writers = NUM_PORTS'(10'b11_1100_0000);
     readers = NUM_PORTS'(10'b00_0011_1101);
     start_test("held_read_streams");
+    make_bank0_frames(ids, '1);
     for (int p = 0; p < NUM_PORTS; p++) begin
-      make_frame(p, 1, 1, 1'b1, 1'b0, 1'b1, ids[p]);
-      check(fr_cells[ids[p]][0][0] == 1'b0, "frame not in bank 0");
       next_word[p] = 0;
     end
-    idle(2);
     last_word = -1;
     last_cell = '0;
 
     // Fill the holding buffer under streaming reads
     for (int i = 0; i < FILL; i++) begin
       begin_cycle();
+      raise_stream_reads(ids, readers);
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (writers[p] && !wr_valid[p]) begin
           wr_valid[p] = 1'b1;
@@ -1707,12 +1697,6 @@ module tb_buf;
           wr_req[p].lossless = 1'b1;
           wr_req[p].data = rnd_word();
           next_word[p]++;
-        end
-        if (readers[p] && !rd_valid[p]) begin
-          rd_valid[p] = 1'b1;
-          rd_req[p].cell_id = fr_cells[ids[p]][0];
-          rd_req[p].word = WORD_IDX_W'(rnd_range(0, WORDS_PER_CELL - 1));
-          rd_req[p].lossless = 1'b1;
         end
       end
       end_cycle();
@@ -1739,14 +1723,7 @@ module tb_buf;
         rd_req[HELD_PORT].lossless = 1'b1;
         raised_at = cyc;
       end
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (readers[p] && !rd_valid[p]) begin
-          rd_valid[p] = 1'b1;
-          rd_req[p].cell_id = fr_cells[ids[p]][0];
-          rd_req[p].word = WORD_IDX_W'(rnd_range(0, WORDS_PER_CELL - 1));
-          rd_req[p].lossless = 1'b1;
-        end
-      end
+      raise_stream_reads(ids, readers);
       end_cycle();
       if (acc_rd[HELD_PORT] && (ready_at < 0)) ready_at = cyc;
     end
@@ -1757,27 +1734,9 @@ module tb_buf;
     check((ready_at >= 0) && (ready_at - raised_at <= bound), $sformatf(
           "held lossless read ready after %0d cycles, bound %0d", ready_at - raised_at, bound));
 
-    for (
-        int i = 0; (i < 200) && ((rd_valid & ~acc_rd) != '0 || (wr_valid & ~acc_wr) != '0); i++
-    ) begin
-      begin_cycle();
-      end_cycle();
-    end
-    idle(6);
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      check(exp_rd[p].size() == 0, "word reads not answered");
-    end
-    begin_cycle();
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      rel_valid[p] = 1'b1;
-      rel_cell[p]  = fr_cells[ids[p]][0];
-    end
-    end_cycle();
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      wait_credit(ids[p]);
-    end
-    idle(4);
-    check_empty();
+    drain_requests(200);
+    check_reads_answered();
+    release_and_drain(ids, '1);
     end_test();
   endtask
 
@@ -1848,30 +1807,14 @@ module tb_buf;
         wr_next   = i + rnd_range(1, 3);
       end
     end
-    for (
-        int i = 0; (i < 50) && ((rd_valid & ~acc_rd) != '0 || (wr_valid & ~acc_wr) != '0); i++
-    ) begin
-      begin_cycle();
-      end_cycle();
-    end
-    idle(6);
+    drain_requests(50);
     $display(
         "tb_buf: %0d lossless reads (%0d held), %0d lossless writes (%0d held), %0d double writes",
         lossless_reads, held_reads, lossless_writes, held_writes, pairs);
     check((lossless_reads >= 40) && (lossless_writes >= 40), "too few lossless requests");
     check(held_reads > 0, "no lossless read met a write in its bank");
     check(pairs > 0, "no cycle took two writes");
-    begin_cycle();
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      rel_valid[p] = 1'b1;
-      rel_cell[p]  = fr_cells[ids[p]][0];
-    end
-    end_cycle();
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      wait_credit(ids[p]);
-    end
-    idle(4);
-    check_empty();
+    release_and_drain(ids, '1);
     end_test();
   endtask
 
@@ -1977,17 +1920,7 @@ module tb_buf;
     check((exp_meta[order[0]].size() == 0) && (exp_rd[order[0]].size() == 0), "reads not answered");
     meta_rd_lossless = '0;
     link_rd_lossless = '0;
-    begin_cycle();
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      rel_valid[p] = 1'b1;
-      rel_cell[p]  = fr_cells[ids[p]][0];
-    end
-    end_cycle();
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      wait_credit(ids[p]);
-    end
-    idle(4);
-    check_empty();
+    release_and_drain(ids, '1);
     end_test();
   endtask
 
@@ -2028,15 +1961,7 @@ module tb_buf;
           TABLE_RSP_LAT
           ));
     // Six releases at once
-    begin_cycle();
-    for (int p = 0; p < 6; p++) begin
-      rel_valid[p] = 1'b1;
-      rel_cell[p]  = fr_cells[id][0];
-    end
-    end_cycle();
-    wait_credit(id);
-    idle(4);
-    check_empty();
+    release_and_drain('{default: id}, NUM_PORTS'(6'h3F));
     end_test();
   endtask
 
@@ -2128,10 +2053,7 @@ module tb_buf;
         direct_write(4, fr_cells[id][k], w, 1'b0);
       end
     end
-    begin_cycle();
-    fr_state[id] = FR_PIPE;
-    drive_fin(id, 1);
-    end_cycle();
+    finish_now(id, 1);
     idle(2);
     begin_cycle();
     rel_valid[6] = 1'b1;
@@ -2155,11 +2077,7 @@ module tb_buf;
     bit read_at[RUN];
     bit write_at[RUN];
     start_test("bank_alternation");
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      make_frame(p, 1, 1, 1'b0, 1'b0, 1'b1, ids[p]);
-      check(fr_cells[ids[p]][0][0] == 1'b0, "frame not in bank 0");
-    end
-    idle(2);
+    make_bank0_frames(ids, '0);
     reads  = 0;
     writes = 0;
     for (int i = 0; i < RUN; i++) begin
@@ -2177,27 +2095,11 @@ module tb_buf;
     for (int i = READY_LAT; i < RUN; i++) begin
       if (!read_at[i] && !write_at[i-1]) idle_cycles++;
     end
-    for (
-        int i = 0; (i < 50) && ((rd_valid & ~acc_rd) != '0 || (wr_valid & ~acc_wr) != '0); i++
-    ) begin
-      begin_cycle();
-      end_cycle();
-    end
-    idle(6);
+    drain_requests(50);
     $display("tb_buf: bank alternation %0d reads, %0d writes in %0d cycles", reads, writes, RUN);
     check(idle_cycles == 0, $sformatf("%0d idle bank cycles with both sides waiting", idle_cycles));
     check((reads >= RUN / 2 - 1) && (writes >= RUN / 2 - 1), "one side starved");
-    begin_cycle();
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      rel_valid[p] = 1'b1;
-      rel_cell[p]  = fr_cells[ids[p]][0];
-    end
-    end_cycle();
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      wait_credit(ids[p]);
-    end
-    idle(4);
-    check_empty();
+    release_and_drain(ids, '1);
     end_test();
   endtask
 
@@ -2328,13 +2230,7 @@ module tb_buf;
     req_pct = pct;
     pipe_pct = pct;
     alloc_pct = pct;
-    agents_on = 1'b1;
-    ing_start = 1'b1;
-    idle(cycles);
-    ing_start = 1'b0;
-    wait_quiet(100_000);
-    check_empty();
-    agents_on = 1'b0;
+    run_agents(cycles);
     end_test();
   endtask
 
@@ -2349,17 +2245,10 @@ module tb_buf;
     do_reset(4);
     // Last reset cycle: everything is back to reset
     begin_cycle();
-    check(cell_rsp_valid == '0, "allocation answer after reset");
-    check(rd_rsp == '0 && meta_rd_rsp == '0 && link_rd_rsp == '0, "read answer after reset");
-    check(!credit_valid, "credit after reset");
-    check(32'(free_cells) == NUM_CELLS, "free cells after reset");
-    check(fin_ready, "finish not ready after reset");
+    check_reset_outputs("after reset");
     rst_n = 1'b1;
     // A request in the first cycle after reset
-    id = new_frame(6);
-    fr_plan[id] = 1;
-    live_frames++;
-    drive_alloc(6, POOL_HEAD, 1'b0, 1'b1, '0, id, 1'b0);
+    id = alloc_one_cell_frame(6, POOL_HEAD, 1'b0);
     end_cycle();
     begin_cycle();
     end_cycle();
@@ -2368,18 +2257,9 @@ module tb_buf;
     for (int w = 0; w < WORDS_PER_CELL; w++) begin
       direct_write(6, cell_t'(0), w, 1'b0);
     end
-    begin_cycle();
-    fr_state[id] = FR_PIPE;
-    drive_fin(id, 0);
-    end_cycle();
+    finish_now(id, 0);
     wait_credit(id);
-    agents_on = 1'b1;
-    ing_start = 1'b1;
-    idle(3000);
-    ing_start = 1'b0;
-    wait_quiet(100_000);
-    check_empty();
-    agents_on = 1'b0;
+    run_agents(3000);
     end_test();
   endtask
 
