@@ -648,6 +648,20 @@ module tb_ddt;
     return 48'h0A_1B_2C_00_00_00 | mac_t'(source);
   endfunction
 
+  // A copy from link A, and the cycle the table takes it in
+  task automatic lookup_taken(input mac_t sa, input seq_t seq, input longint delay, output int tag,
+                              output longint accepted);
+    tag = lookup(sa, seq, LINK_A, ask(LINK_A), '1, delay);
+    while (!outcome.exists(tag)) step();
+    accepted = outcome[tag].accepted;
+  endtask
+
+  // A copy that the table takes no earlier than cycle `when`
+  function automatic int lookup_from(input mac_t sa, input seq_t seq, input bit link,
+                                     input longint when);
+    return lookup(sa, seq, link, ask(link), '1, when - cycle);
+  endfunction
+
   // Both copies in the same cycle, in adjacent cycles and further apart
   task automatic test_two_copies(input red_mode_t mode);
     int tag_a;
@@ -712,21 +726,8 @@ module tb_ddt;
 
     // skews in whole ticks inside the forget time
     for (int skew = 0; skew <= FORGET; skew++) begin
-      tag_a = lookup(remote_sa(20), seq_t'(skew), LINK_A, ask(LINK_A));
-      while (!outcome.exists(tag_a)) step();
-      accepted_a = outcome[tag_a].accepted;
-      tag_b = lookup(
-          remote_sa(
-              20
-          ),
-          seq_t'(skew),
-          LINK_B,
-          ask(
-              LINK_B
-          ),
-          '1,
-          accepted_a + longint'(skew) * TICKS - cycle
-      );
+      lookup_taken(remote_sa(20), seq_t'(skew), 0, tag_a, accepted_a);
+      tag_b = lookup_from(remote_sa(20), seq_t'(skew), LINK_B, accepted_a + longint'(skew) * TICKS);
       wait_idle();
       check((outcome[tag_b].dest & EDGE) == 0, $sformatf("skew %0d ticks: delivered twice", skew));
     end
@@ -736,11 +737,8 @@ module tb_ddt;
     for (int late = 0; late < 2; late++) begin
       longint offset;
       offset = late ? longint'(FORGET + 1) * TICKS : longint'(FORGET) * TICKS - 1;
-      tag_a  = lookup(remote_sa(21), seq_t'(late), LINK_A, ask(LINK_A));
-      while (!outcome.exists(tag_a)) step();
-      accepted_a = outcome[tag_a].accepted;
-      tag_b =
-          lookup(remote_sa(21), seq_t'(late), LINK_B, ask(LINK_B), '1, accepted_a + offset - cycle);
+      lookup_taken(remote_sa(21), seq_t'(late), 0, tag_a, accepted_a);
+      tag_b = lookup_from(remote_sa(21), seq_t'(late), LINK_B, accepted_a + offset);
       wait_idle();
       check(outcome[tag_b].accepted - accepted_a == offset, $sformatf(
             "skew of %0d cycles not hit (%0d)", offset, outcome[tag_b].accepted - accepted_a));
@@ -757,22 +755,10 @@ module tb_ddt;
     for (int phase = 0; phase < TICKS; phase++) begin
       longint tick_a;
       longint tick_b;
-      tag_a = lookup(remote_sa(23), seq_t'(phase), LINK_A, ask(LINK_A), '1, phase);
-      while (!outcome.exists(tag_a)) step();
-      accepted_a = outcome[tag_a].accepted;
+      lookup_taken(remote_sa(23), seq_t'(phase), phase, tag_a, accepted_a);
       tick_a = outcome[tag_a].tick;
-      tag_b = lookup(
-          remote_sa(
-              23
-          ),
-          seq_t'(phase),
-          LINK_B,
-          ask(
-              LINK_B
-          ),
-          '1,
-          accepted_a + longint'(FORGET + 1) * TICKS - 2 - cycle
-      );
+      tag_b = lookup_from(remote_sa(23), seq_t'(phase), LINK_B,
+                          accepted_a + longint'(FORGET + 1) * TICKS - 2);
       wait_idle();
       tick_b = outcome[tag_b].tick;
       check(((outcome[tag_b].dest & EDGE) == 0) == (tick_b - tick_a <= FORGET), $sformatf(
@@ -785,33 +771,9 @@ module tb_ddt;
 
     // A hit does not restamp: a copy F - 1 ticks in, then a new frame with
     // the same key after F + 1 ticks from the first copy
-    tag_a = lookup(remote_sa(22), 16'h0042, LINK_A, ask(LINK_A));
-    while (!outcome.exists(tag_a)) step();
-    accepted_a = outcome[tag_a].accepted;
-    tag_b = lookup(
-        remote_sa(
-            22
-        ),
-        16'h0042,
-        LINK_A,
-        ask(
-            LINK_A
-        ),
-        '1,
-        accepted_a + longint'(FORGET - 1) * TICKS - cycle
-    );
-    void'(lookup(
-        remote_sa(
-            22
-        ),
-        16'h0042,
-        LINK_A,
-        ask(
-            LINK_A
-        ),
-        '1,
-        accepted_a + longint'(FORGET + 1) * TICKS - cycle
-    ));
+    lookup_taken(remote_sa(22), 16'h0042, 0, tag_a, accepted_a);
+    tag_b = lookup_from(remote_sa(22), 16'h0042, LINK_A, accepted_a + longint'(FORGET - 1) * TICKS);
+    void'(lookup_from(remote_sa(22), 16'h0042, LINK_A, accepted_a + longint'(FORGET + 1) * TICKS));
     wait_idle();
     check(outcome[tag_b].dup, "copy inside the forget time not discarded");
     check((outcome[tag_b+1].dest & EDGE) == EDGE, "hit restamped the entry");
@@ -1746,7 +1708,7 @@ module tb_ddt;
 
     while (tb_tick < start + FORGET) step();
     edge_cycle = cycle + TICKS;
-    tag_hit = lookup(first[63:16], first[15:0], LINK_B, ask(LINK_B), '1, edge_cycle - 2 - cycle);
+    tag_hit = lookup_from(first[63:16], first[15:0], LINK_B, edge_cycle - 2);
     tag_insert = lookup(fresh[63:16], fresh[15:0], LINK_A, ask(LINK_A));
     wait_idle();
     check(outcome[tag_insert].accepted - outcome[tag_hit].accepted == 2,
