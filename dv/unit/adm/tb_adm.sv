@@ -1266,6 +1266,17 @@ module tb_adm;
                                                  id, fr_src[id], last_sof_admit[id], admit));
   endtask
 
+  // A start probe driven in the next cycle, and its answer
+  task automatic check_probe(input int src, input int tclass, input port_mask_t dest,
+                             input bit admit);
+    int id;
+    begin_cycle();
+    id = probe_sof(src, tclass, dest);
+    end_cycle();
+    idle(1);
+    expect_admit(id, admit);
+  endtask
+
   // Test helpers
 
   task automatic restart(input cfg_t value);
@@ -1288,6 +1299,33 @@ module tb_adm;
     begin_cycle();
     set_cfg(value);
     end_cycle();
+  endtask
+
+  // Every agent on, with new frames started from all ports
+  function automatic void start_traffic(input int starts, input int cells, input int gap);
+    start_pct = starts;
+    max_cells = cells;
+    max_gap = gap;
+    agents_on = 1'b1;
+    starts_on = 1'b1;
+    pipe_auto = 1'b1;
+    egress_auto = 1'b1;
+    free_auto = 1'b1;
+  endfunction
+
+  // Queue (3, 0) holds two cells, and class 1 takes eight of the ten shared
+  // cells, which leaves two cells of room
+  task automatic restart_two_cell_queue(input int guar_size, output cfg_t value);
+    int x, y;
+    value = cfg_reset_value();
+    value.guar_size[0] = POOL_W'(guar_size);
+    value.guar_size[1] = 0;
+    value.shared_size = 10;
+    value.alpha = 3;
+    restart(value);
+    frame(x, 0, 0, 10'h008, 2);
+    eod_now(x);
+    frame(y, 1, 1, 10'h004, 8);
   endtask
 
   // Send a frame and wait until all its cells are granted or refused
@@ -1439,7 +1477,7 @@ module tb_adm;
     cfg_t value;
     int q_cells[7] = '{1, 1, 1, 2, 2, 4, 8};
     int room[7] = '{8, 4, 2, 2, 1, 1, 1};
-    int x, y, probe;
+    int x, y;
     int mark;
     start_test("start_threshold");
     for (int a = 0; a <= 6; a++) begin
@@ -1458,48 +1496,28 @@ module tb_adm;
       check(fr_keep[x] == 10'h20, "queue fill frame not kept");
 
       // guaranteed room admits whatever the queue
-      begin_cycle();
-      probe = probe_sof(2, 1, 10'h20);
-      end_cycle();
-      idle(1);
-      expect_admit(probe, 1'b1);
+      check_probe(2, 1, 10'h20, 1'b1);
 
       // usage * 8 == room * 2^ALPHA is not below
       value.guar_size[1] = POOL_W'(q_cells[a]);
       write_cfg(value);
       idle(2);
-      begin_cycle();
-      probe = probe_sof(2, 1, 10'h20);
-      end_cycle();
-      idle(1);
-      expect_admit(probe, 1'b0);
+      check_probe(2, 1, 10'h20, 1'b0);
 
       // one destination below is enough
-      begin_cycle();
-      probe = probe_sof(3, 1, 10'h60);
-      end_cycle();
-      idle(1);
-      expect_admit(probe, 1'b1);
+      check_probe(3, 1, 10'h60, 1'b1);
 
       // one more cell of room
       value.shared_size = value.shared_size + 1;
       write_cfg(value);
       idle(2);
-      begin_cycle();
-      probe = probe_sof(2, 1, 10'h20);
-      end_cycle();
-      idle(1);
-      expect_admit(probe, 1'b1);
+      check_probe(2, 1, 10'h20, 1'b1);
 
       // shared pool full: room 0 refuses even an empty queue
       value.shared_size = 4;
       write_cfg(value);
       idle(2);
-      begin_cycle();
-      probe = probe_sof(2, 1, 10'h40);
-      end_cycle();
-      idle(1);
-      expect_admit(probe, 1'b0);
+      check_probe(2, 1, 10'h40, 1'b0);
       check_determined(mark, $sformatf("alpha %0d", a));
     end
     drain();
@@ -1668,7 +1686,7 @@ module tb_adm;
   // Shared pool exactly at its limit when lossless frames arrive
   task automatic test_shared_limit();
     cfg_t value;
-    int a, p, r, r2, p2, probe;
+    int a, p, r, r2, p2;
     int mark;
     start_test("shared_limit_lossless");
     value = cfg_reset_value();
@@ -1683,11 +1701,7 @@ module tb_adm;
     mark = undecided;
     frame(a, 0, 0, 10'h002, 6);
     expect_pools(a, "SSSSSS");
-    begin_cycle();
-    probe = probe_sof(3, 0, 10'h002);
-    end_cycle();
-    idle(1);
-    expect_admit(probe, 1'b0);
+    check_probe(3, 0, 10'h002, 1'b0);
 
     // pausing edge port: admitted, headroom up to the pair cap, XOFF
     frame(p, 2, 6, 10'h002, 4);
@@ -1980,7 +1994,7 @@ module tb_adm;
   // Pool sizes, ALPHA, HEAD_PAIR, XOFF and XON written between operations
   task automatic test_config_writes();
     cfg_t value;
-    int a, l, l2, x, y, h1, h2, probe;
+    int a, l, l2, h1, h2;
     int mark;
     start_test("config_writes");
 
@@ -1995,11 +2009,7 @@ module tb_adm;
     value.shared_size = 4;
     write_cfg(value);
     idle(1);
-    begin_cycle();
-    probe = probe_sof(1, 0, 10'h004);
-    end_cycle();
-    idle(1);
-    expect_admit(probe, 1'b0);
+    check_probe(1, 0, 10'h004, 1'b0);
     frame(l, 8, 6, 10'h002, 2);
     expect_pools(l, "N");
     value.shared_size = 8;
@@ -2011,15 +2021,7 @@ module tb_adm;
     credit_now(l2);
 
     // guaranteed size and ALPHA between two starts
-    value = cfg_reset_value();
-    value.guar_size[0] = 4;
-    value.guar_size[1] = 0;
-    value.shared_size = 10;
-    value.alpha = 3;
-    restart(value);
-    frame(x, 0, 0, 10'h008, 2);
-    eod_now(x);
-    frame(y, 1, 1, 10'h004, 8);
+    restart_two_cell_queue(4, value);
     for (int k = 0; k < 6; k++) begin
       int alpha_now;
       bit admit;
@@ -2028,13 +2030,9 @@ module tb_adm;
       value.alpha = 3'(alpha_now);
       write_cfg(value);
       idle(1);
-      begin_cycle();
-      probe = probe_sof(2, 0, 10'h008);
-      end_cycle();
-      idle(1);
       // usage 2 against room 2
       admit = (k == 0) || (16 < (2 << alpha_now));
-      expect_admit(probe, admit);
+      check_probe(2, 0, 10'h008, admit);
     end
 
     // HEAD_PAIR raised between two frames of one pair
@@ -2097,18 +2095,9 @@ module tb_adm;
   // holds two cells against two cells of room, so ALPHA 3 refuses and 4 admits.
   task automatic test_config_timing();
     cfg_t value;
-    int x, y;
     int probe[4];
     start_test("config_timing");
-    value = cfg_reset_value();
-    value.guar_size[0] = 2;
-    value.guar_size[1] = 0;
-    value.shared_size = 10;
-    value.alpha = 3;
-    restart(value);
-    frame(x, 0, 0, 10'h008, 2);
-    eod_now(x);
-    frame(y, 1, 1, 10'h004, 8);
+    restart_two_cell_queue(2, value);
     idle(2);
     value.alpha = 4;
     for (int k = 0; k < 4; k++) begin
@@ -2158,14 +2147,7 @@ module tb_adm;
                              input bit lossless_heavy);
     start_test(name);
     restart(random_cfg(lossless_heavy));
-    start_pct = starts;
-    max_cells = cells;
-    max_gap = gap;
-    agents_on = 1'b1;
-    starts_on = 1'b1;
-    pipe_auto = 1'b1;
-    egress_auto = 1'b1;
-    free_auto = 1'b1;
+    start_traffic(starts, cells, gap);
     cfg_churn = churn;
     idle(cycles);
     cfg_churn = 1'b0;
@@ -2186,14 +2168,7 @@ module tb_adm;
     value.guar_size[0] = 4;
     value.lossless[0] = 1'b0;
     restart(value);
-    start_pct = 20;
-    max_cells = 8;
-    max_gap = 4;
-    agents_on = 1'b1;
-    starts_on = 1'b1;
-    pipe_auto = 1'b1;
-    egress_auto = 1'b1;
-    free_auto = 1'b1;
+    start_traffic(20, 8, 4);
     idle(1500 + rnd_range(0, 500));
     busy = live_frames;
     check(busy > 0, "no traffic at the reset");
