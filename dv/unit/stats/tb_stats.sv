@@ -233,13 +233,19 @@ module tb_stats;
     set_idle(counter_addr(counter));
   endtask
 
+  task automatic check_read(input int counter, input logic [STAT_W-1:0] expected,
+                            input string when);
+    logic [STAT_W-1:0] value;
+    read_value(counter, value);
+    if (value !== expected) fail($sformatf("read %0d %s, expected %0d", value, when, expected));
+  endtask
+
   // Directed cases
   // An event counted in the cycle of a read is not in that read, and is in
   // the next one.
   task automatic test_read_meets_count();
     int counter;
     logic [STAT_W-1:0] first;
-    logic [STAT_W-1:0] second;
     test_name = "read_meets_count";
     counter   = port_counter(3, COUNT_RX_FRAMES);
     read_value(counter, first);
@@ -247,26 +253,19 @@ module tb_stats;
     // Arrives now, counted at the end of the next cycle, which reads it
     rx_frame(3, 64);
     step();
-    read_value(counter, second);
-    if (second !== first)
-      fail($sformatf("read %0d with the event counted in its cycle, expected %0d", second, first));
-    read_value(counter, second);
-    if (second !== first + 1)
-      fail($sformatf("read %0d after the event, expected %0d", second, first + 1));
+    check_read(counter, first, "with the event counted in its cycle");
+    check_read(counter, first + 1, "after the event");
 
     // Counted one cycle before the read is in it
     rx_frame(3, 64);
     step();
     step();
-    read_value(counter, second);
-    if (second !== first + 2)
-      fail($sformatf("read %0d with the event counted before, expected %0d", second, first + 2));
+    check_read(counter, first + 2, "with the event counted before");
   endtask
 
   // An event counted in the cycle a clear lands is kept on top of it
   task automatic test_clear_meets_count();
     int counter;
-    logic [STAT_W-1:0] value;
     test_name = "clear_meets_count";
     counter   = port_counter(5, COUNT_TX_FRAMES);
     for (int i = 0; i < 5; i++) begin
@@ -276,8 +275,7 @@ module tb_stats;
     end
     step();
     step();
-    read_value(counter, value);
-    if (value !== 32'd5) fail($sformatf("read %0d before the clear, expected 5", value));
+    check_read(counter, 5, "before the clear");
 
     // Clear lands with the event counted in the same cycle
     set_clear(counter_addr(counter));
@@ -285,9 +283,7 @@ module tb_stats;
     step();
     step();
     step();
-    read_value(counter, value);
-    if (value !== 32'd1)
-      fail($sformatf("read %0d after a clear meeting an event, expected 1", value));
+    check_read(counter, 1, "after a clear meeting an event");
 
     // An event counted one cycle before the clear lands is cleared with it
     tx_evt[5].sent = 1'b1;
@@ -296,9 +292,7 @@ module tb_stats;
     step();
     step();
     step();
-    read_value(counter, value);
-    if (value !== 32'd0)
-      fail($sformatf("read %0d after a clear following an event, expected 0", value));
+    check_read(counter, 0, "after a clear following an event");
   endtask
 
   // Random events every cycle, with reads and clears of any address
