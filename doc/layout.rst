@@ -119,6 +119,9 @@ in ``<folder>/<unit>/reports/ihp-sg13g2/<unit>/base``:
      - every endpoint with negative setup slack
    * - ``pnr_time.txt``
      - wall time and exit status of the unit's run
+   * - ``pnr_clock_latency_extracted.txt``
+     - register clock pins, their mean insertion delay at each corner after
+       extraction, and the port clock latency taken from it
 
 The router's DRC count comes from the flow's metrics of the detailed route
 step (``logs/.../5_2_route.json``). ``pnr_report.py`` prints one row per unit
@@ -169,7 +172,8 @@ before. The settings that matter for layout are these:
    * - ``PRE_CTS_TCL``, ``PRE_GLOBAL_ROUTE_TCL``
      - ``syn/repair.tcl``
      - timing repair may add buffers up to 50 % of the instances instead of
-       20 %, for the hold repair of unit inputs (see below)
+       20 %, for the hold repair of unit inputs, and every repair measures the
+       port clock latency on its own parasitics (see below)
    * - ``HOLD_SLACK_MARGIN``
      - 0.2 ns
      - hold repair target, for the hold that the macro inputs need
@@ -197,11 +201,19 @@ period of ``core_clk``. At the top level the flops on the other side of a
 unit's ports hang off the same clock tree as the unit's own, so timing the
 ports against an ideal edge while the unit's flops see the built tree was
 pessimistic for input hold and output setup and optimistic for input setup.
-After clock tree synthesis ``syn/repair.tcl``, in the first timing repair of
-the step, sets the source latency of ``port_clk`` to the mean insertion delay
-of the unit's own register clock pins at the fast corner, writes it to
-``pnr_clock_latency.txt`` beside the reports together with the slow corner's
-mean, and the SDC that the step writes carries it to the later steps. Before
+After clock tree synthesis ``syn/repair.tcl`` sets the source latency of
+``port_clk`` to the mean insertion delay of the unit's own register clock
+pins at the fast corner. It measures it again in every timing repair, on the
+parasitics that the step has just estimated, and ``syn/pnr_timing.tcl``
+measures it once more on the extracted design before it reports. Each figure
+is written beside the reports, with the slow corner's mean, as
+``pnr_clock_latency_<parasitics>.txt`` (``placement``, ``global_route`` and
+``extracted``), and the SDC that a step writes carries its figure to the
+next step. We measure it on the same parasitics as the timing that uses it
+because ``port_clk`` is ideal. An error in the estimated tree cancels on
+paths between the unit's flops but lands in full on every port check, and
+the estimates before routing make the tree slower than extraction does (see
+`Layout of the final RTL`_). Before
 the clock tree the same figure is the ideal latency of ``core_clk`` and of
 ``port_clk``, where it cancels, so timing up to placement is what it was. The
 SDC leaves it at zero unless ``KF_CLOCK_LATENCY`` is set, and ``make synth``
@@ -283,15 +295,101 @@ those of ``syn/pnr_report.py`` after parasitic extraction.
 ``kf_stats`` and ``kf_eof_pipe`` fail hold at the fast corner only at
 outputs: 27 in ``kf_stats`` (``o_hit`` at -0.200 ns, 25 bits of ``o_rdata``
 and ``o_evt_drop``) and ``o_own_sa`` and ``o_eod_desc`` bits in
-``kf_eof_pipe`` (worst -0.128 ns). Their launching flops sit near the pins
-and see less clock tree than the mean (0.41 ns in ``kf_stats``, against the
-port clock's 0.743 ns), and the check adds 0.25 ns of uncertainty and the
-0.2 ns minimum output delay. Hold repair after global route put delay cells
-on these paths but left them short after extraction. ``kf_admit`` has no
+``kf_eof_pipe`` (worst -0.128 ns). These runs measured the port clock
+latency once, after clock tree synthesis, and kept it to the end. ``kf_admit`` has no
 congestion. Its detailed route went from 42,200 violations after the first
 iteration to 1,222 after the fourth and 2 after the nineteenth, and it had
 not finished when the session ended, so it gives no routed figure. The other units were not laid out on
 the final RTL.
+
+The hold repair after global route was not the problem. It met its 0.2 ns
+margin at every endpoint, these outputs among them, and the outputs have
+more than 0.9 ns of setup slack at the slow corner, so setup held nothing
+back. The slack was lost between the global route estimate and extraction.
+At ``o_own_sa[44]`` of ``kf_eof_pipe`` it falls from +0.205 ns to
+-0.128 ns. Of the 0.333 ns, 0.233 ns is the launching flop's clock, which
+arrives at 0.527 ns with global route parasitics and at 0.294 ns after
+extraction, and 0.100 ns is the data path, mostly the wire to the pin
+(0.166 pF estimated, 0.118 pF extracted). The whole clock tree moves from
+global route to extraction, by 0.18 to 0.37 ns per flop in ``kf_eof_pipe`` and by 0.32 to 0.41 ns in
+``kf_stats``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Mean fast insertion delay, placement (ns)
+     - Global route (ns)
+     - Extracted (ns)
+   * - ``kf_eof_pipe``
+     - 0.577
+     - 0.534
+     - 0.302
+   * - ``kf_stats``
+     - 0.743
+     - 0.767
+     - 0.408
+   * - ``kf_sched``
+     - 0.243
+     - 0.255
+     - 0.218
+
+Between flops the move cancels, but ``port_clk`` kept the placement figure,
+so every port check took the full difference. Output hold lost it and input
+hold gained it. In the routed ``kf_eof_pipe`` the worst input to register
+hold path showed +0.539 ns, where its own tree gives +0.264 ns. The latency
+is now measured on the parasitics of each step (see `Constraints`_). Against
+the single figure this tightens input hold and output setup and loosens
+output hold and input setup, by the difference between the placement and
+the extracted figure. The routed databases of the three units, timed again
+with the changed ``syn/pnr_timing.tcl`` and ``syn/pnr_report.py``, give:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Port clock latency (ns)
+     - Setup slow / fast (ns)
+     - Hold slow / fast (ns)
+     - Worst output hold, fast (ns)
+     - Worst input to register hold, fast (ns)
+   * - ``kf_eof_pipe``
+     - 0.302
+     - +0.513 / +3.294
+     - +0.256 / +0.137
+     - +0.147
+     - +0.264
+   * - ``kf_stats``
+     - 0.408
+     - +0.942 / +5.237
+     - +0.105 / +0.111
+     - +0.134
+     - +0.260
+   * - ``kf_sched``
+     - 0.218
+     - +0.349 / +2.998
+     - +0.278 / +0.189
+     - +0.236
+     - +0.243
+
+These are the databases of the runs in the table above, not new layouts.
+With the latency measured on each step's parasitics, the worst outputs lose
+about 0.1 ns between global route and extraction, inside the 0.2 ns margin.
+The larger dies of ``kf_buf_mgr``, ``kf_ddt`` and ``kf_queue_mgr`` have
+longer trees and are likely to move further, which no run has measured.
+
+Two repairs that leave the latency alone were tried on copies of the
+``kf_eof_pipe`` databases and not taken. On the global route database, a
+hold margin raised to 0.55 ns everywhere added 20.6 % to the cell area and
+left +0.005 ns of setup at the slow corner. A margin raised by 0.35 ns on
+outputs alone added 399 delay cells (4.1 %) and cut slow setup from
++0.436 ns to +0.192 ns, on the combinational path from ``i_eod_keep`` to
+``o_fin_entry``. On the routed database before metal fill, a hold repair on
+extracted parasitics stopped at -0.108 ns (RSZ-0064) after adding 5.4 % to
+the area, and its cells would have needed another detailed route. That
+extraction also gave a mean insertion delay of 0.201 ns against 0.302 ns
+with the fill, so a repair before fill does not see the tree that is signed
+off.
 
 Results
 -------

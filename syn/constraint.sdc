@@ -7,9 +7,10 @@ create_clock -name core_clk -period $clk_period [get_ports i_clk]
 # port. A unit laid out alone has no neighbours, so after clock tree
 # synthesis syn/repair.tcl sets that latency to the mean insertion delay of
 # the unit's own flops at the fast corner, as if its neighbours hung off the
-# same tree. The fast figure is the smaller one, so no hold check is eased
-# beyond what the tree gives, and inputs keep the difference to the slow
-# figure as setup optimism at the slow corner. Before
+# same tree. Every later repair and the routed timing report measure it again
+# on their own parasitics. The fast figure is the smaller one, so no hold
+# check is eased beyond what the tree gives, and inputs keep the difference
+# to the slow figure as setup optimism at the slow corner. Before
 # the clock tree the same figure is the ideal latency of core_clk, where it
 # cancels, and it is zero unless KF_CLOCK_LATENCY gives it. make synth
 # leaves it at zero.

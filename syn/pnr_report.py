@@ -47,7 +47,7 @@ def unit_figures(unit):
         raise ReportError(f"{unit}: flow failed with status {status}, see {home / 'pnr.log'}")
     cells, macros, cell_area, macro_area, die_area, unrouted, grid_ok = (
         int(value) for value in one_line(reports / "pnr_design.txt", DESIGN_LINE))
-    latency = float(one_line(reports / "pnr_clock_latency.txt", LATENCY_LINE)[3])
+    latency = float(one_line(reports / "pnr_clock_latency_extracted.txt", LATENCY_LINE)[3])
     figures = {
         "latency": latency,
         "cells": cells, "macros": macros, "cell_area": cell_area, "macro_area": macro_area,

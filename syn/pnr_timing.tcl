@@ -3,6 +3,11 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
 set_propagated_clock [all_clocks]
+
+# Port clock latency from the extracted tree
+source $::env(KF_ROOT)/syn/port_latency.tcl
+kf_set_port_latency extracted
+
 set out $::env(REPORTS_DIR)
 set fields {fanout cap slew}
 

@@ -131,9 +131,12 @@ column is the requirement.
 - `make pnr` has not passed. On the final RTL only `kf_sched` passes.
   `kf_stats` (third layout) and `kf_eof_pipe` are routed with no DRC
   violation and positive setup, but fail hold at the fast corner at outputs
-  whose flops see less clock tree than the port clock's latency, the mean
-  insertion delay (-0.200 ns on 27 outputs of `kf_stats`, -0.128 ns on
-  `o_own_sa` and `o_eod_desc` bits of `kf_eof_pipe`). `kf_admit` was still in detailed route, at 2 violations after 19 iterations, when the session ended. `kf_ddt`,
+  (-0.200 ns on 27 outputs of `kf_stats`, -0.128 ns on `o_own_sa` and
+  `o_eod_desc` bits of `kf_eof_pipe`). Their port clock latency came from the
+  placement estimate of the clock tree, which extraction makes 0.34 and
+  0.28 ns faster. The flow now measures it on each step's parasitics, and
+  both routed databases pass when timed that way, but neither unit has been
+  laid out again. `kf_admit` was still in detailed route, at 2 violations after 19 iterations, when the session ended. `kf_ddt`,
   `kf_buf_mgr`, `kf_queue_mgr`, `kf_regs`, `kf_ing_port`, `kf_egr_port` and
   `kf_egr_port_ring` were not laid out on the final RTL (`doc/layout.rst`).
 - The port clock takes the fast corner's mean insertion delay, so input setup
