@@ -35,6 +35,13 @@ endif
 ifeq ($(KF_UNIT),kf_admit)
 export VERILOG_TOP_PARAMS = NUM_PORTS 5
 endif
+# The duplicate discard table has 43,000 cells at full size, and its two
+# full-size runs stopped in global route. It is laid out with 8 stash
+# entries instead of 32. The sets, ways, sub-tables and their macros, and
+# the compare and verdict, stay at full size.
+ifeq ($(KF_UNIT),kf_ddt)
+export VERILOG_TOP_PARAMS = STASH 8
+endif
 KF_SOURCES = { grep '^rtl/common/' rtl/kf_tm.f; echo '-f rtl/$(KF_UNIT_DIR)/$(KF_UNIT_DIR).f'; }
 endif
 
