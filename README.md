@@ -206,6 +206,13 @@ column is the requirement.
   eight edge ports sending 60-byte frames to the interlinks at the full
   stream rate, ingress stalls for up to 23 cycles per port
   (`test_own.py::test_own_post_burst[full]`).
+- Target 4 is missed at the full stream rate behind such a wait. When seven
+  edge ports send nine or more rounds of 60-byte frames to the interlinks in
+  HSR mode, a GOOSE frame that follows on one of them waits behind its
+  port's frame for the ring and leaves an idle port up to 45 cycles (nine
+  rounds) or 57 cycles (twelve rounds) after its last byte, against 40. The
+  same load in PRP mode, or at line rate, gives 23 cycles
+  (`test_own_load.py::test_lossless_behind_post_wait`).
 - The lossless holding buffers add 2 x 8 words of 256-bit flops and their
   address compares to the buffer manager. Their timing and area have not
   been through synthesis or layout.
