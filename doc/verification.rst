@@ -150,16 +150,17 @@ Test plan
        own frame and counter checked against the mode of the frame's first
        beat
    * - ``test_own_load.py``
-     - own-frame posts under load: all ten ports at line rate both ways with
-       no egress port oversubscribed, frames for the ring and their returns
-       on the other interlink, peer pairs from the same cycle to near the
-       forget time, lone copies and edge-to-edge traffic, on three seeds in
-       HSR, in PRP and with six mode changes, while a short tick expires
-       entries; the same load with the table filled to 3,072 live entries;
-       short frames at the full stream rate; a GOOSE frame behind frames that
-       wait for a post credit; every way a frame that could post can end
-       (errors, ``RX_EN``, ``FWD_MASK``, admission, hold-off, full interlink
-       queues) followed by more posts than credits; reset while posts wait;
+     - own-frame posts under load. All ten ports run at line rate both ways
+       with no egress port oversubscribed, carrying frames for the ring and
+       their returns on the other interlink, peer pairs from the same cycle
+       to near the forget time, lone copies and edge-to-edge traffic, on
+       three seeds in HSR, in PRP and with six mode changes, while a short
+       tick expires entries. The same load runs with the table filled to
+       3,072 live entries. Further cases are short frames at the full stream
+       rate, a GOOSE frame behind frames that wait for a post credit, every
+       way a frame that could post can end (errors, ``RX_EN``,
+       ``FWD_MASK``, admission, hold-off, full interlink queues) followed by
+       more posts than credits, reset while posts wait, and
        ``RED_CTRL.MODE`` written while frames wait for credits
    * - ``test_pause_map.py``
      - two lossless classes on one wire priority handing XOFF over, by a

@@ -209,7 +209,7 @@ column is the requirement.
 - Target 4 is missed at the full stream rate behind such a wait. When seven
   edge ports send nine or more rounds of 60-byte frames to the interlinks in
   HSR mode, a GOOSE frame that follows on one of them waits behind its
-  port's frame for the ring and leaves an idle port up to 45 cycles (nine
+  port's frame for the ring and leaves an idle port up to 46 cycles (nine
   rounds) or 57 cycles (twelve rounds) after its last byte, against 40. The
   same load in PRP mode, or at line rate, gives 23 cycles
   (`test_own_load.py::test_lossless_behind_post_wait`).
