@@ -133,6 +133,18 @@ Test plan
        classes before the pick, the pick meeting a pause rise, a port
        disable and a reset, a lossless class released against the opening
        of the 8-byte window, ``TX_EN`` set around the cycle of a take
+   * - ``test_latency_random.py``
+     - target 4 on random rounds on fixed seeds: lossless frames of every
+       size ending together toward idle and busy ports, their last cells in
+       one bank or spread, multicast GOOSE, both copies of redundant frames,
+       best-effort load before and after them, pause on best-effort
+       priorities, PRP and HSR, ``RED_CTRL`` and other registers written while
+       frames are in flight. Each copy is measured from its last byte in to
+       its first byte out and counted idle when no other frame of its port
+       overlaps that span. Directed rounds add best-effort frames ahead of the
+       one-bank collision with two copies among the ten, and a lossless frame
+       on a busy port while eight idle full-rate ports read long lossless
+       frames
    * - ``test_quantum.py``
      - every quantum at ``QUANTUM_MIN`` with ten ports at line rate both
        ways, maximum and minimum frames over the six best-effort classes
