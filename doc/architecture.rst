@@ -436,6 +436,32 @@ words in bank 0 and bank 1 has nothing to write, bank 0 takes two of them a
 cycle until its buffer holds eight, and each drain then makes room for one
 more.
 
+Worked out in the order above, these rules would put the held compares,
+the read pick, the kept bank, a write round robin and the spill round robin
+in series within one cycle. The arbiter's control spreads across the die
+between the port pins and the bank macros, so every level costs wire as
+well as gate delay. We therefore work out most of it a cycle ahead, or
+beside the read pick, and let the grants only select:
+
+* The held flags come from flops. A request flop loads the word its port
+  shows in every cycle, so we compare the words that the flops will hold
+  with the buffer entries that stay, the spill placed at the tail and both
+  words the spill pick may take now. The last two are selected once the
+  lanes have picked.
+* The spill pick finds the first and the second lossless write of its bank
+  in its round-robin order. It takes the second when the bank's own lane
+  took the first.
+* Each lane's round robin picks among all writes of its bank. Keeping the
+  bank for a read or draining it only closes the lane and holds its
+  pointer.
+* The bank kept for the next read is worked out both for the oldest
+  lossless read and for the oldest one of another word, and a table of the
+  ports that read the same word tells which reads each grant serves.
+
+The longest path then runs from the request flops through the read pick,
+the select of the kept bank and the lane and spill selects into the held
+flags. No cycle of a read or write changes.
+
 The reference counts take a release only in a cycle in which no finish
 leaves the finish flop. The free lists decide their refill read and bypass
 for both outcomes of an allocation pop, and the pop only selects one, which

@@ -31,8 +31,15 @@ module kf_buf_arb
     input  logic    [NUM_PORTS-1:0] i_rd_valid,
     output logic    [NUM_PORTS-1:0] o_rd_ready,
     input  rd_req_t [NUM_PORTS-1:0] i_rd_req,
-    output logic    [NUM_PORTS-1:0] o_rd_rsp,
-    output logic    [WORD_BITS-1:0] o_rd_data
+
+    // Words that the request flops load at the next edge
+    input cell_t [NUM_PORTS-1:0]                 i_wr_next_cell,
+    input logic  [NUM_PORTS-1:0][WORD_IDX_W-1:0] i_wr_next_word,
+    input cell_t [NUM_PORTS-1:0]                 i_rd_next_cell,
+    input logic  [NUM_PORTS-1:0][WORD_IDX_W-1:0] i_rd_next_word,
+
+    output logic [NUM_PORTS-1:0] o_rd_rsp,
+    output logic [WORD_BITS-1:0] o_rd_data
 );
 
   localparam int BANK_IDX_W = $clog2(BANK_CELLS);
@@ -57,6 +64,7 @@ module kf_buf_arb
 
   // Writes picked in the cycle before, one slot for each bank
   logic       [ NUM_BANKS-1:0]                 slot_valid_r;
+  logic       [ NUM_BANKS-1:0]                 bank_busy_r;
   word_addr_t [ NUM_BANKS-1:0]                 slot_addr_r;
   logic       [ NUM_BANKS-1:0][ NUM_PORTS-1:0] wr_grant_r;
   logic       [ NUM_BANKS-1:0][ WORD_BITS-1:0] wr_data;
@@ -71,18 +79,26 @@ module kf_buf_arb
   logic                                        rd_go_bank;
   rd_req_t                                     rd_sel;
   logic       [ NUM_PORTS-1:0]                 rd_served;
+  logic       [ NUM_PORTS-1:0][ NUM_PORTS-1:0] rd_same;
   logic                                        last_rd_bank_r;
 
   // Bank kept free for the read of the next cycle
-  logic       [ NUM_PORTS-1:0]                 rd_wait;
-  logic       [ NUM_PORTS-1:0]                 rd_free;
-  logic       [ NUM_PORTS-1:0]                 wait_lossless;
+  logic       [ NUM_PORTS-1:0]                 free_lossless;
+  logic       [ NUM_PORTS-1:0]                 oldest_lossless;
+  logic       [ NUM_PORTS-1:0]                 oldest_word;
+  logic       [ NUM_PORTS-1:0]                 other_lossless;
+  logic       [ NUM_PORTS-1:0]                 second_lossless;
+  logic       [ NUM_PORTS-1:0]                 held_older;
+  logic       [ NUM_BANKS-1:0]                 oldest_keep;
+  logic       [ NUM_BANKS-1:0]                 second_keep;
+  logic                                        oldest_served;
   logic       [ NUM_PORTS-1:0]                 next_lossless;
-  logic       [ NUM_PORTS-1:0]                 before_next;
   logic       [ NUM_PORTS-1:0]                 held_lossless;
-  logic                                        held_before;
-  logic                                        lossless_keep;
-  logic                                        next_lossless_bank;
+  logic       [ NUM_BANKS-1:0]                 lossless_keeps;
+  logic       [ NUM_BANKS-1:0][ NUM_PORTS-1:0] be_free;
+  logic       [ NUM_BANKS-1:0][ NUM_PORTS-1:0] be_left;
+  logic       [ NUM_PORTS-1:0]                 lossless_left;
+  logic                                        lossless_wait;
   logic       [ NUM_BANKS-1:0]                 be_wait;
   logic                                        recent_bank;
   logic                                        be_bank;
@@ -94,6 +110,11 @@ module kf_buf_arb
   logic       [ NUM_BANKS-1:0]                 spill_ok;
 
   // Write lanes
+  logic       [ NUM_BANKS-1:0][ NUM_PORTS-1:0] lane_req;
+  logic       [ NUM_BANKS-1:0]                 lane_open;
+  logic       [ NUM_BANKS-1:0]                 drain_want;
+  logic       [ NUM_BANKS-1:0][ NUM_PORTS-1:0] lane_pick;
+  logic       [ NUM_BANKS-1:0]                 lane_valid;
   logic       [ NUM_BANKS-1:0][ NUM_PORTS-1:0] wr_cand;
   logic       [ NUM_BANKS-1:0][ NUM_PORTS-1:0] wr_grant;
   logic       [ NUM_BANKS-1:0][PORT_IDX_W-1:0] wr_index;
@@ -114,12 +135,37 @@ module kf_buf_arb
   logic       [ NUM_BANKS-1:0]                 hold_urgent;
   logic       [ NUM_PORTS-1:0]                 rd_held;
   logic       [ NUM_PORTS-1:0]                 wr_held;
+  logic       [HOLD_DEPTH-1:0]                 hold_stay          [NUM_BANKS];
+  logic       [ NUM_PORTS-1:0]                 rd_held_r;
+  logic       [ NUM_PORTS-1:0]                 rd_held_nxt;
+  logic       [ NUM_PORTS-1:0]                 wr_held_r;
+  logic       [ NUM_PORTS-1:0]                 wr_held_nxt;
+  word_addr_t [ NUM_PORTS-1:0]                 rd_next_addr;
+  word_addr_t [ NUM_PORTS-1:0]                 wr_next_addr;
+  logic       [ NUM_BANKS-1:0][ NUM_PORTS-1:0] rd_next_in_bank;
+  logic       [ NUM_BANKS-1:0][ NUM_PORTS-1:0] wr_next_in_bank;
+  logic       [ NUM_PORTS-1:0]                 rd_held_stay;
+  logic       [ NUM_PORTS-1:0]                 wr_held_stay;
+  logic       [ NUM_BANKS-1:0][ NUM_PORTS-1:0] rd_first_hit;
+  logic       [ NUM_BANKS-1:0][ NUM_PORTS-1:0] rd_second_hit;
+  logic       [ NUM_BANKS-1:0][ NUM_PORTS-1:0] wr_first_hit;
+  logic       [ NUM_BANKS-1:0][ NUM_PORTS-1:0] wr_second_hit;
 
   // Writes taken into a holding buffer, and its drains into the bank
   logic       [ NUM_BANKS-1:0][ NUM_PORTS-1:0] spill_cand;
+  logic       [ NUM_BANKS-1:0][ NUM_PORTS-1:0] spill_above_r;
+  logic       [ NUM_BANKS-1:0][ NUM_PORTS-1:0] spill_above_nxt;
+  logic       [ NUM_BANKS-1:0][ NUM_PORTS-1:0] spill_first;
+  logic       [ NUM_BANKS-1:0][ NUM_PORTS-1:0] spill_second;
+  logic       [ NUM_BANKS-1:0][PORT_IDX_W-1:0] spill_first_index;
+  logic       [ NUM_BANKS-1:0][PORT_IDX_W-1:0] spill_second_index;
+  logic       [ NUM_BANKS-1:0]                 spill_first_lane;
+  logic       [ NUM_BANKS-1:0]                 spill_first_taken;
+  logic       [ NUM_BANKS-1:0]                 spill_any;
   logic       [ NUM_BANKS-1:0][ NUM_PORTS-1:0] spill_grant;
-  logic       [ NUM_BANKS-1:0][PORT_IDX_W-1:0] spill_index;
   logic       [ NUM_BANKS-1:0]                 spill_go;
+  word_addr_t [ NUM_BANKS-1:0]                 spill_first_addr;
+  word_addr_t [ NUM_BANKS-1:0]                 spill_second_addr;
   word_addr_t [ NUM_BANKS-1:0]                 spill_sel_addr;
   logic       [ NUM_BANKS-1:0]                 spill_r;
   word_addr_t [ NUM_BANKS-1:0]                 spill_addr_r;
@@ -150,54 +196,80 @@ module kf_buf_arb
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      rd_lossless[p] = i_rd_req[p].lossless;
-      wr_lossless[p] = i_wr_req[p].lossless;
+      rd_lossless[p]  = i_rd_req[p].lossless;
+      wr_lossless[p]  = i_wr_req[p].lossless;
+      rd_next_addr[p] = word_addr(i_rd_next_cell[p][BANK_IDX_W:1], i_rd_next_word[p]);
+      wr_next_addr[p] = word_addr(i_wr_next_cell[p][BANK_IDX_W:1], i_wr_next_word[p]);
       for (int b = 0; b < NUM_BANKS; b++) begin
         rd_in_bank[b][p] = (i_rd_req[p].cell_id[0] == b[0]);
         wr_in_bank[b][p] = (i_wr_req[p].cell_id[0] == b[0]);
+        rd_next_in_bank[b][p] = (i_rd_next_cell[p][0] == b[0]);
+        wr_next_in_bank[b][p] = (i_wr_next_cell[p][0] == b[0]);
       end
     end
   end
 
-  // Requests that hit a held word, compared against the buffer flops and the
-  // write on its way into the buffer
+  // Held words, flagged a cycle ahead. A request flop always loads the word
+  // its port shows now, so we compare that word with the entries that stay,
+  // the spill placed at the tail at the next edge and both spill choices of
+  // this cycle. The lanes select among the last two at the very end.
   always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      hold_stay[b] = hold_valid_r[b];
+      if (drain_r[b]) begin
+        hold_stay[b][hold_head_r[b]] = 1'b0;
+      end
+    end
+
     for (int p = 0; p < NUM_PORTS; p++) begin
-      rd_held[p] = 1'b0;
-      wr_held[p] = 1'b0;
+      rd_held_stay[p] = 1'b0;
+      wr_held_stay[p] = 1'b0;
       for (int b = 0; b < NUM_BANKS; b++) begin
         for (int e = 0; e < HOLD_DEPTH; e++) begin
-          if (hold_valid_r[b][e] && rd_in_bank[b][p] && (hold_addr_r[b][e] == word_addr(
-                  i_rd_req[p].cell_id[BANK_IDX_W:1], i_rd_req[p].word
-              ))) begin
-            rd_held[p] = 1'b1;
+          if (hold_stay[b][e] && rd_next_in_bank[b][p] && (hold_addr_r[b][e] == rd_next_addr[p]))
+          begin
+            rd_held_stay[p] = 1'b1;
           end
-          if (hold_valid_r[b][e] && wr_in_bank[b][p] && (hold_addr_r[b][e] == word_addr(
-                  i_wr_req[p].cell_id[BANK_IDX_W:1], i_wr_req[p].word
-              ))) begin
-            wr_held[p] = 1'b1;
+          if (hold_stay[b][e] && wr_next_in_bank[b][p] && (hold_addr_r[b][e] == wr_next_addr[p]))
+          begin
+            wr_held_stay[p] = 1'b1;
           end
         end
-        if (spill_r[b] && rd_in_bank[b][p] && (spill_addr_r[b] == word_addr(
-                i_rd_req[p].cell_id[BANK_IDX_W:1], i_rd_req[p].word
-            ))) begin
-          rd_held[p] = 1'b1;
+        if (spill_r[b] && rd_next_in_bank[b][p] && (spill_addr_r[b] == rd_next_addr[p])) begin
+          rd_held_stay[p] = 1'b1;
         end
-        if (spill_r[b] && wr_in_bank[b][p] && (spill_addr_r[b] == word_addr(
-                i_wr_req[p].cell_id[BANK_IDX_W:1], i_wr_req[p].word
-            ))) begin
-          wr_held[p] = 1'b1;
+        if (spill_r[b] && wr_next_in_bank[b][p] && (spill_addr_r[b] == wr_next_addr[p])) begin
+          wr_held_stay[p] = 1'b1;
         end
+        rd_first_hit[b][p]  = rd_next_in_bank[b][p] && (spill_first_addr[b] == rd_next_addr[p]);
+        rd_second_hit[b][p] = rd_next_in_bank[b][p] && (spill_second_addr[b] == rd_next_addr[p]);
+        wr_first_hit[b][p]  = wr_next_in_bank[b][p] && (spill_first_addr[b] == wr_next_addr[p]);
+        wr_second_hit[b][p] = wr_next_in_bank[b][p] && (spill_second_addr[b] == wr_next_addr[p]);
       end
     end
   end
 
+  always_comb begin
+    rd_held_nxt = rd_held_stay;
+    wr_held_nxt = wr_held_stay;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (spill_go[b]) begin
+        rd_held_nxt = rd_held_nxt | (spill_first_taken[b] ? rd_second_hit[b] : rd_first_hit[b]);
+        wr_held_nxt = wr_held_nxt | (spill_first_taken[b] ? wr_second_hit[b] : wr_first_hit[b]);
+      end
+    end
+  end
+
+  assign rd_held = rd_held_r;
+  assign wr_held = wr_held_r;
+
   // Read side. A read may not take a bank that a slot write or a drain takes,
-  // nor a held word.
+  // nor a held word. The bank flag is a flop of its own, because the slot and
+  // drain flops also select the 256 bits of write data.
   always_comb begin
     rd_cand = i_rd_valid & ~rd_held;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (slot_valid_r[b] || drain_r[b]) begin
+      if (bank_busy_r[b]) begin
         rd_cand = rd_cand & ~rd_in_bank[b];
       end
     end
@@ -218,13 +290,21 @@ module kf_buf_arb
       .o_ahead   (rd_ahead)
   );
 
+  // Reads of one word, compared beside the pick so that the grant only selects
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        rd_same[p][q] = (i_rd_req[p].cell_id == i_rd_req[q].cell_id) &&
+            (i_rd_req[p].word == i_rd_req[q].word);
+      end
+    end
+  end
+
   always_comb begin
     rd_sel     = i_rd_req[rd_index];
-    rd_go_bank = rd_sel.cell_id[0];
-    rd_served  = '0;
+    rd_go_bank = |(rd_grant & rd_in_bank[1]);
     for (int p = 0; p < NUM_PORTS; p++) begin
-      rd_served[p] = rd_go && i_rd_valid[p] && (i_rd_req[p].cell_id == rd_sel.cell_id) &&
-          (i_rd_req[p].word == rd_sel.word);
+      rd_served[p] = i_rd_valid[p] && ((rd_grant & rd_same[p]) != '0);
     end
   end
 
@@ -237,39 +317,75 @@ module kf_buf_arb
   // waits, and lose a turn to lossless writes at most once in a row. Urgent
   // drains count as lossless writes, and lossless writes that can go into the
   // holding buffer put off no read.
+  //
+  // Everything here is worked out from the request flops beside the read
+  // pick, and its grant only selects. The oldest lossless read is left
+  // waiting unless the grant reads its word, and then the oldest one of
+  // another word is. A held word is never read, so held reads always wait.
   always_comb begin
-    rd_wait       = i_rd_valid & ~rd_served;
-    rd_free       = rd_wait & ~rd_held;
-    wait_lossless = rd_free & rd_lossless;
-    held_lossless = rd_wait & rd_held & rd_lossless;
-    next_lossless = '0;
-    before_next   = '0;
+    free_lossless = i_rd_valid & ~rd_held & rd_lossless;
+    held_lossless = i_rd_valid & rd_held & rd_lossless;
+
+    // Lossless reads with an older held read of their bank
     for (int p = 0; p < NUM_PORTS; p++) begin
-      next_lossless[p] = wait_lossless[p] && ((wait_lossless & rd_ahead[p]) == '0);
-      if (next_lossless[p]) begin
-        before_next = rd_ahead[p];
+      held_older[p] = |(held_lossless & rd_ahead[p] & rd_in_bank[i_rd_req[p].cell_id[0]]);
+    end
+
+    // Oldest lossless read, and the oldest of another word
+    oldest_lossless = '0;
+    oldest_word     = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      oldest_lossless[p] = free_lossless[p] && ((free_lossless & rd_ahead[p]) == '0);
+      if (oldest_lossless[p]) begin
+        oldest_word = rd_same[p];
       end
     end
-    next_lossless_bank = |(next_lossless & rd_in_bank[1]);
-    held_before = |(held_lossless & before_next & rd_in_bank[next_lossless_bank]);
-    lossless_keep = (wait_lossless != '0) && !held_before;
+    other_lossless  = free_lossless & ~oldest_word;
+    second_lossless = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      second_lossless[p] = other_lossless[p] && ((other_lossless & rd_ahead[p]) == '0);
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      oldest_keep[b] = |(oldest_lossless & ~held_older & rd_in_bank[b]);
+      second_keep[b] = |(second_lossless & ~held_older & rd_in_bank[b]);
+    end
+
+    // Reads that stay waiting for each grant
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      be_free[b] = i_rd_valid & ~rd_held & ~rd_lossless & rd_in_bank[b];
+    end
+    for (int g = 0; g < NUM_PORTS; g++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        be_left[b][g] = |(be_free[b] & ~rd_same[g]);
+      end
+      lossless_left[g] = |(i_rd_valid & rd_lossless & ~rd_same[g]);
+    end
+  end
+
+  // Late select by the read grant
+  always_comb begin
+    oldest_served  = |(rd_grant & oldest_word);
+    next_lossless  = oldest_served ? second_lossless : oldest_lossless;
+    lossless_keeps = oldest_served ? second_keep : oldest_keep;
+
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      be_wait[b] = rd_go ? |(rd_grant & be_left[b]) : (be_free[b] != '0);
+    end
+    lossless_wait = rd_go ? |(rd_grant & lossless_left) : |(i_rd_valid & rd_lossless);
 
     for (int b = 0; b < NUM_BANKS; b++) begin
       lane_lossless[b]    = |(i_wr_valid & wr_lossless & wr_in_bank[b] & ~wr_held);
-      be_wait[b]          = |(rd_free & ~rd_lossless & rd_in_bank[b]);
       wr_lossless_wait[b] = lane_lossless[b] || (hold_avail[b] && hold_urgent[b]);
     end
     recent_bank = rd_go ? rd_go_bank : last_rd_bank_r;
     be_bank = (be_wait == '1) ? !recent_bank : be_wait[1];
-    be_claim    = ((rd_wait & rd_lossless) == '0) && (be_wait != '0) &&
-        !(rd_go && (rd_go_bank == be_bank));
+    be_claim = !lossless_wait && (be_wait != '0) && !(rd_go && (rd_go_bank == be_bank));
 
     for (int b = 0; b < NUM_BANKS; b++) begin
       spill_ok[b] = !(|(i_wr_valid & wr_in_bank[1-b])) && hold_room[b] && !hold_urgent[b];
       put_off_nxt[b] = be_claim && (be_bank == b[0]) && wr_lossless_wait[b] && !spill_ok[b] &&
           !put_off_r[b];
-      keep[b] = (lossless_keep && (next_lossless_bank == b[0])) ||
-          (be_claim && (be_bank == b[0]) && !put_off_nxt[b]);
+      keep[b] = lossless_keeps[b] || (be_claim && (be_bank == b[0]) && !put_off_nxt[b]);
     end
   end
 
@@ -282,53 +398,94 @@ module kf_buf_arb
       hold_room[b] = (hold_count_r[b] + HOLD_CNT_W'(spill_r[b])) < HOLD_CNT_W'(HOLD_DEPTH);
       hold_avail[b] = hold_count_r[b] > HOLD_CNT_W'(drain_r[b]);
       hold_urgent[b] = !hold_room[b] || (|(i_rd_valid & rd_held & rd_in_bank[b]));
-      drain_go[b]    = !keep[b] && hold_avail[b] && (hold_urgent[b] || !lane_lossless[b]);
+      drain_want[b] = hold_avail[b] && (hold_urgent[b] || !lane_lossless[b]);
+      drain_go[b] = !keep[b] && drain_want[b];
+      lane_open[b] = !keep[b] && !drain_want[b];
     end
   end
 
   // Write lanes, one for each bank. A held word's later writes wait until it
-  // is drained, or follow it through the buffer.
+  // is drained, or follow it through the buffer. Each round robin picks among
+  // the writes of its bank before we know whether the lane is open, and it
+  // moves only when it is.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_lane
-    assign wr_cand[b] = (keep[b] || drain_go[b]) ? '0 : (i_wr_valid & wr_in_bank[b] & ~wr_held);
+    assign lane_req[b] = i_wr_valid & wr_in_bank[b] & ~wr_held;
 
     kf_buf_rr #(
         .WIDTH(NUM_PORTS)
     ) u_wr_rr (
         .i_clk   (i_clk),
         .i_rst_n (i_rst_n),
-        .i_req   (wr_cand[b]),
+        .i_req   (lane_req[b]),
         .i_first (wr_lossless),
-        .i_update(1'b1),
-        .o_grant (wr_grant[b]),
+        .i_update(lane_open[b]),
+        .o_grant (lane_pick[b]),
         .o_index (wr_index[b]),
-        .o_valid (wr_go[b])
+        .o_valid (lane_valid[b])
     );
+
+    assign wr_cand[b] = lane_open[b] ? lane_req[b] : '0;
+    assign wr_grant[b] = lane_open[b] ? lane_pick[b] : '0;
+    assign wr_go[b] = lane_open[b] && lane_valid[b];
 
     assign wr_sel_addr[b] = word_addr(
         i_wr_req[wr_index[b]].cell_id[BANK_IDX_W:1], i_wr_req[wr_index[b]].word
     );
 
     // Second lossless write of this bank, through the other lane while that
-    // bank has no lossless write of its own waiting
-    assign spill_cand[b] = (!wr_go[1-b] && !lane_lossless[1-b] && hold_room[b]) ?
-        (i_wr_valid & wr_in_bank[b] & wr_lossless & ~wr_grant[b]) : '0;
+    // bank has no lossless write of its own waiting. We pick the first two
+    // in round-robin order beside the lanes and drop the first when the
+    // bank's own lane took it, so the lane's grant only selects.
+    assign spill_cand[b] = (!lane_lossless[1-b] && hold_room[b]) ?
+        (i_wr_valid & wr_in_bank[b] & wr_lossless) : '0;
 
-    kf_buf_rr #(
-        .WIDTH(NUM_PORTS)
-    ) u_spill_rr (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_req   (spill_cand[b]),
-        .i_first ('0),
-        .i_update(1'b1),
-        .o_grant (spill_grant[b]),
-        .o_index (spill_index[b]),
-        .o_valid (spill_go[b])
+    always_comb begin
+      logic [NUM_PORTS-1:0] masked;
+      logic [NUM_PORTS-1:0] rest;
+
+      masked = spill_cand[b] & spill_above_r[b];
+      spill_first[b] = (masked != '0) ? (masked & (~masked + 1'b1)) :
+          (spill_cand[b] & (~spill_cand[b] + 1'b1));
+      masked = masked & ~spill_first[b];
+      rest = spill_cand[b] & ~spill_first[b];
+      spill_second[b] = (masked != '0) ? (masked & (~masked + 1'b1)) : (rest & (~rest + 1'b1));
+
+      spill_first_index[b] = '0;
+      spill_second_index[b] = '0;
+      for (int p = NUM_PORTS - 1; p >= 0; p--) begin
+        if (spill_first[b][p]) begin
+          spill_first_index[b] = PORT_IDX_W'(p);
+        end
+        if (spill_second[b][p]) begin
+          spill_second_index[b] = PORT_IDX_W'(p);
+        end
+      end
+    end
+
+    assign spill_first_addr[b] = word_addr(
+        i_wr_req[spill_first_index[b]].cell_id[BANK_IDX_W:1], i_wr_req[spill_first_index[b]].word
+    );
+    assign spill_second_addr[b] = word_addr(
+        i_wr_req[spill_second_index[b]].cell_id[BANK_IDX_W:1], i_wr_req[spill_second_index[b]].word
     );
 
-    assign spill_sel_addr[b] = word_addr(
-        i_wr_req[spill_index[b]].cell_id[BANK_IDX_W:1], i_wr_req[spill_index[b]].word
-    );
+    // Late select by the lanes
+    assign spill_first_lane[b] = |(spill_first[b] & lane_pick[b]);
+    assign spill_first_taken[b] = lane_open[b] && spill_first_lane[b];
+    assign spill_any[b] = spill_first_taken[b] ? (spill_second[b] != '0) : (spill_first[b] != '0);
+    assign spill_go[b] = spill_any[b] && !wr_go[1-b];
+    assign spill_grant[b] = !wr_go[1-b] ? (spill_first_taken[b] ? spill_second[b] : spill_first[b]) :
+        '0;
+    assign spill_sel_addr[b] = spill_first_taken[b] ? spill_second_addr[b] : spill_first_addr[b];
+
+    // Each port above the spill is searched first next time
+    always_comb begin
+      spill_above_nxt[b] = spill_above_r[b];
+      if (spill_go[b]) begin
+        spill_above_nxt[b] = spill_first_taken[b] ? ~(spill_second[b] | (spill_second[b] - 1'b1)) :
+            ~(spill_first[b] | (spill_first[b] - 1'b1));
+      end
+    end
 
     // Each lane's data select serves its own write or the spill it carries
     assign lane_grant[b] = wr_go[b] ? wr_grant[b] : spill_grant[1-b];
@@ -413,10 +570,14 @@ module kf_buf_arb
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_valid_r   <= '0;
+      bank_busy_r    <= '0;
       spill_r        <= '0;
       drain_r        <= '0;
       wr_grant_r     <= '0;
       put_off_r      <= '0;
+      rd_held_r      <= '0;
+      wr_held_r      <= '0;
+      spill_above_r  <= '0;
       last_rd_bank_r <= 1'b0;
       bank_en_r      <= '0;
       bank_we_r      <= '0;
@@ -426,10 +587,14 @@ module kf_buf_arb
       rsp_r          <= '0;
     end else begin
       slot_valid_r   <= wr_go;
+      bank_busy_r    <= wr_go | drain_go;
       spill_r        <= spill_go;
       drain_r        <= drain_go;
       wr_grant_r     <= lane_grant;
       put_off_r      <= put_off_nxt;
+      rd_held_r      <= rd_held_nxt;
+      wr_held_r      <= wr_held_nxt;
+      spill_above_r  <= spill_above_nxt;
       last_rd_bank_r <= recent_bank;
       bank_en_r      <= bank_en_nxt;
       bank_we_r      <= bank_we_nxt;
@@ -482,6 +647,56 @@ module kf_buf_arb
   assign o_rd_data = rd_data_r;
 
 `ifndef SYNTHESIS
+  // Held words compared in the cycle of use
+  logic [NUM_PORTS-1:0] rd_held_check;
+  logic [NUM_PORTS-1:0] wr_held_check;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rd_held_check[p] = 1'b0;
+      wr_held_check[p] = 1'b0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (spill_r[b] && rd_in_bank[b][p] && (spill_addr_r[b] == word_addr(
+                i_rd_req[p].cell_id[BANK_IDX_W:1], i_rd_req[p].word
+            ))) begin
+          rd_held_check[p] = 1'b1;
+        end
+        if (spill_r[b] && wr_in_bank[b][p] && (spill_addr_r[b] == word_addr(
+                i_wr_req[p].cell_id[BANK_IDX_W:1], i_wr_req[p].word
+            ))) begin
+          wr_held_check[p] = 1'b1;
+        end
+        for (int e = 0; e < HOLD_DEPTH; e++) begin
+          if (hold_valid_r[b][e] && rd_in_bank[b][p] && (hold_addr_r[b][e] == word_addr(
+                  i_rd_req[p].cell_id[BANK_IDX_W:1], i_rd_req[p].word
+              ))) begin
+            rd_held_check[p] = 1'b1;
+          end
+          if (hold_valid_r[b][e] && wr_in_bank[b][p] && (hold_addr_r[b][e] == word_addr(
+                  i_wr_req[p].cell_id[BANK_IDX_W:1], i_wr_req[p].word
+              ))) begin
+            wr_held_check[p] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Reads older than the next lossless read
+  logic [NUM_PORTS-1:0] before_next;
+
+  always_comb begin
+    before_next = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (next_lossless[p]) begin
+        before_next = rd_ahead[p];
+      end
+    end
+  end
+
+  a_held_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rd_held == rd_held_check) &&
+                   (wr_held == wr_held_check));
   a_rd_ready_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_rd_ready & ~i_rd_valid) == '0);
   a_wr_ready_valid :
@@ -508,7 +723,7 @@ module kf_buf_arb
   // read of its bank, is served in the next cycle, or else an older one that
   // was held
   a_lossless_read_next :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lossless_keep |=> (|(rd_served & $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|lossless_keeps) |=> (|(rd_served & $past(
       next_lossless | (i_rd_valid & rd_lossless & rd_held & before_next)
   ))));
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_lane_check
@@ -523,8 +738,19 @@ module kf_buf_arb
     a_lossless_write_first :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (|(wr_cand[b] & wr_lossless)) |->
                      (|(wr_grant[b] & wr_lossless)));
+    a_bank_busy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     bank_busy_r[b] == (slot_valid_r[b] || drain_r[b]));
     a_lane_one_use :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(slot_valid_r[b] && drain_r[b]));
+    a_spill_pick :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        spill_grant[b]
+    ) && (spill_go[b] == (|spill_grant[b])) &&
+        ((spill_grant[b] & ~(spill_cand[b] & ~wr_grant[b])) == '0));
+    a_spill_when_request :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (!wr_go[1-b] && ((spill_cand[b] & ~wr_grant[b]) != '0)) |-> spill_go[b]);
     a_spill_lane_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) spill_go[b] |->
                      !wr_go[1-b] && ((spill_grant[b] & (wr_grant[b] | ~wr_lossless)) == '0));

@@ -183,6 +183,20 @@ module kf_buf_mgr
       .i_taken(wr_taken)
   );
 
+  // Words loaded into the request flops, which the arbiter checks against its
+  // holding buffers a cycle ahead
+  cell_t [NUM_PORTS-1:0]                 wr_next_cell;
+  logic  [NUM_PORTS-1:0][WORD_IDX_W-1:0] wr_next_word;
+  cell_t [NUM_PORTS-1:0]                 rd_next_cell;
+  logic  [NUM_PORTS-1:0][WORD_IDX_W-1:0] rd_next_word;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_next_word
+    assign wr_next_cell[p] = i_wr_req[p].cell_id;
+    assign wr_next_word[p] = i_wr_req[p].word;
+    assign rd_next_cell[p] = i_rd_req[p].cell_id;
+    assign rd_next_word[p] = i_rd_req[p].word;
+  end
+
   // Word reads
   kf_buf_req #(
       .NUM_REQ(NUM_PORTS),
@@ -203,16 +217,20 @@ module kf_buf_mgr
       .NUM_PORTS (NUM_PORTS),
       .BANK_CELLS(BANK_CELLS)
   ) u_arb (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_wr_valid(wr_pend),
-      .o_wr_ready(wr_taken),
-      .i_wr_req  (wr_pend_req),
-      .i_rd_valid(rd_pend),
-      .o_rd_ready(rd_taken),
-      .i_rd_req  (rd_pend_req),
-      .o_rd_rsp  (o_rd_rsp),
-      .o_rd_data (o_rd_data)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_wr_valid    (wr_pend),
+      .o_wr_ready    (wr_taken),
+      .i_wr_req      (wr_pend_req),
+      .i_rd_valid    (rd_pend),
+      .o_rd_ready    (rd_taken),
+      .i_rd_req      (rd_pend_req),
+      .i_wr_next_cell(wr_next_cell),
+      .i_wr_next_word(wr_next_word),
+      .i_rd_next_cell(rd_next_cell),
+      .i_rd_next_word(rd_next_word),
+      .o_rd_rsp      (o_rd_rsp),
+      .o_rd_data     (o_rd_data)
   );
 
   // Allocation
