@@ -1,9 +1,10 @@
 Layout
 ======
 
-The full block has about 420,000 cells and 70 SRAM macros after synthesis
+The full block has about 590,000 cells and 70 SRAM macros after synthesis
 (``make synth``), far past the 40,000 cells that the stock OpenROAD flow takes in one run here.
-So we lay it out unit by unit, at full size, and every distinct unit once.
+So we lay it out unit by unit, every distinct unit once, and two units past
+40,000 cells at a reduced size (see `Reduced sizes`_).
 The ten ingress ports, egress ports and schedulers differ only in their
 ``PORT`` parameter, so one of each is laid out. The egress port on an
 interlink is the exception. It inserts the HSR tag or PRP trailer, which an
@@ -213,7 +214,7 @@ next step. We measure it on the same parasitics as the timing that uses it
 because ``port_clk`` is ideal. An error in the estimated tree cancels on
 paths between the unit's flops but lands in full on every port check, and
 the estimates before routing make the tree slower than extraction does (see
-`Layout of the final RTL`_). Before
+`Port clock latency after extraction`_). Before
 the clock tree the same figure is the ideal latency of ``core_clk`` and of
 ``port_clk``, where it cancels, so timing up to placement is what it was. The
 SDC leaves it at zero unless ``KF_CLOCK_LATENCY`` is set, and ``make synth``
@@ -237,73 +238,213 @@ step, before the reset has a buffer tree.
 Layout of the final RTL
 -----------------------
 
-The last round laid out units two side by side with four threads each, on a
-machine shared with simulation. ``kf_stats`` and ``kf_admit`` were laid out
-from the start, because no open change touched them, and ``kf_sched`` and
-``kf_eof_pipe`` once their RTL was final. Both ``kf_stats`` and ``kf_admit``
-had been stopped in global route before, so we read the flow's congestion
-report of global route (``5_1_grt.log``) before their long detailed routes.
-Neither has any overflow on any layer: total routing usage is 12.8% in
-``kf_stats`` and 20.6% in ``kf_admit``, so the earlier runs had been stopped
-only to free the machine, and the floorplan stays as it is. The figures are
-those of ``syn/pnr_report.py`` after parasitic extraction.
+The units were laid out two side by side with four threads each, on a
+machine shared with simulation, each from a clone of the repository. The
+figures are those of ``syn/pnr_report.py`` after parasitic extraction, with
+the port clock latency measured on the extracted design (see `Port clock
+latency after extraction`_).
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Size
      - Cells after layout
      - Die (mm\ :sup:`2`)
      - Setup slow / fast (ns)
      - Hold slow / fast (ns)
      - Router DRC, unrouted nets
-     - Wall time
+     - Port clock latency (ns)
      - State
    * - ``kf_sched``
+     - full
      - 3,233
      - 0.44
      - +0.349 / +2.998
-     - +0.303 / +0.189
+     - +0.278 / +0.189
      - 0, 0
-     - 17 min
+     - 0.218
      - passes
-   * - ``kf_stats``
-     - 45,768
-     - 1.35
-     - +0.607 / +4.902
-     - +0.440 / -0.200
-     - 0, 0
-     - 153 min
-     - fails hold at the fast corner
    * - ``kf_eof_pipe``
+     - full
      - 10,750
      - 1.10
-     - +0.238 / +3.294
-     - +0.531 / -0.128
+     - +0.513 / +3.294
+     - +0.256 / +0.137
      - 0, 0
-     - 51 min
-     - fails hold at the fast corner
+     - 0.302
+     - passes
+   * - ``kf_stats``
+     - full
+     - 45,768
+     - 1.35
+     - +0.942 / +5.237
+     - +0.105 / +0.111
+     - 0, 0
+     - 0.408
+     - passes
+   * - ``kf_queue_mgr``
+     - full
+     - 28,087
+     - 7.84
+     - +2.944 / +5.956
+     - +0.162 / +0.031
+     - 0, 0
+     - 0.676
+     - passes
    * - ``kf_admit``
-     - not reached
+     - 5 ports
+     - 35,817
      - 1.44
+     - +0.095 / +5.175
+     - +0.021 / +0.111
+     - 0, 0
+     - 0.410
+     - passes
+   * - ``kf_buf_mgr``
+     - full
+     - not reached
+     - 17.64
+     - -8.07 after clock tree synthesis
      - not reached
      - not reached
-     - 2 after 19 detailed route iterations
-     - over 4 hours
-     - still in detailed route when the session ended
+     - 2.211 (placement)
+     - laid out on the RTL before the arbiter change below, not finished
+   * - ``kf_ddt``
+     - 8 stash entries
+     - not reached
+     - 7.29
+     - met after clock tree synthesis
+     - not reached
+     - not reached
+     - 1.327 (placement)
+     - not finished
+   * - ``kf_regs``, ``kf_ing_port``, ``kf_egr_port``, ``kf_egr_port_ring``
+     - full
+     - not run
+     - 0.74, 0.67, 0.58, 0.58
+     - not run
+     - not run
+     - not run
+     - not run
+     - not laid out on the final RTL
 
-``kf_stats`` and ``kf_eof_pipe`` fail hold at the fast corner only at
-outputs: 27 in ``kf_stats`` (``o_hit`` at -0.200 ns, 25 bits of ``o_rdata``
-and ``o_evt_drop``) and ``o_own_sa`` and ``o_eod_desc`` bits in
-``kf_eof_pipe`` (worst -0.128 ns). These runs measured the port clock
-latency once, after clock tree synthesis, and kept it to the end. ``kf_admit`` has no
-congestion. Its detailed route went from 42,200 violations after the first
-iteration to 1,222 after the fourth and 2 after the nineteenth, and it had
-not finished when the session ended, so it gives no routed figure. The other units were not laid out on
-the final RTL.
+``kf_sched``, ``kf_eof_pipe`` and ``kf_stats`` were laid out while the flow
+still measured the port clock latency once, after clock tree synthesis, and
+kept it to the end. With that figure ``kf_stats`` and ``kf_eof_pipe`` failed
+hold at the fast corner at outputs (-0.200 ns on 27 outputs of ``kf_stats``,
+-0.128 ns on ``o_own_sa`` and ``o_eod_desc`` bits of ``kf_eof_pipe``). The
+figures above come from the same routed and extracted databases, timed again
+by ``syn/pnr_timing.tcl`` as it is now, which measures the latency on the
+extracted design. The clone of the ``kf_stats`` run predates two fields of
+the package (the redundancy mode of the descriptor and of the metadata) and
+the own-post depth, none of which ``kf_stats`` reads, and ``kf_stats.sv``
+itself is unchanged, so its synthesized netlist is that of the final RTL.
 
-The hold repair after global route was not the problem. It met its 0.2 ns
-margin at every endpoint, these outputs among them, and the outputs have
+``kf_queue_mgr`` was routed in 49 minutes. Before its report step a comment
+in ``syn/constraint.sdc`` of its clone changed, and since the flow's make
+rules make every step depend on the SDC, the report step started the flow
+again from synthesis. We stopped that restart, set the time stamps of the
+routed results back in step order, and ran the remaining commands of
+``syn/pnr.sh`` (the flow's report step and ``syn/pnr_timing.tcl``) on the
+routed design. Its ``pnr_time.txt`` was written by those commands and counts
+from the start of the run to the end of the report, restart included (82
+minutes).
+
+Reduced sizes
+~~~~~~~~~~~~~
+
+The requirements let a unit past 40,000 cells be laid out at a reduced size.
+Two units are, set in ``syn/config.mk`` through the flow's
+``VERILOG_TOP_PARAMS``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Parameters
+     - Cells after synthesis, full size
+     - At the reduced size
+     - Why
+   * - ``kf_admit``
+     - ``NUM_PORTS`` 5
+     - 54,175
+     - 31,596
+     - two full-size runs did not finish: the first was stopped in global
+       route, the second was still in detailed route after more than four
+       hours, at 2 violations after 19 iterations
+   * - ``kf_ddt``
+     - ``STASH`` 8
+     - 43,272
+     - 22,763
+     - two full-size runs, of the RTL that wrote whole rows, were stopped in
+       global route, the second after more than two hours there
+
+At five ports admission keeps every per-port and per-queue structure, five
+of each, and five edge ports with their pause pairs, and its configuration
+input stays at full width. The duplicate discard table keeps its sets, ways,
+sub-tables and 24 macros, and its compare and verdict at full size. Only the
+stash in flops shrinks from 32 entries to 8.
+
+At five ports the global route of ``kf_admit`` had no overflow on any layer
+(12.0% of the routing resources used), and its detailed route went from
+19,909 violations after the first iteration to none, in 85 of the run's
+119 minutes.
+
+Buffer manager
+~~~~~~~~~~~~~~
+
+The layout of ``kf_buf_mgr`` on the RTL with the lossless holding buffers
+failed setup by 10.06 ns after detailed placement, on 215 endpoints, and by
+8.07 ns after the repair of clock tree synthesis. The path ran in one cycle
+from the read request flops through the held-word compares, the read pick,
+the kept bank and the write round robin into the spill round robin and
+``u_arb.spill_addr_r``. The same path failed the full-size synthesis by
+2.13 ns after the floorplan step, the only failing paths of the whole
+design there. The global route of that run went through 30 extra
+iterations against overflow around the bank macros' data pins and started
+a second round of them, and it had not finished.
+
+The arbiter has since been restructured (see the buffer manager in the
+microarchitecture note): its held flags come from flops, its spill pick and
+write round robins run beside the lanes, and the kept bank is worked out
+beside the read pick. The flow, run on the changed unit to the floorplan
+and to detailed placement with the same configuration, gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Before the change
+     - After
+   * - Floorplan, worst slack, slow
+     - -1.23 ns (``hold_addr_r`` to ``spill_addr_r``, 82 cells)
+     - +2.15 ns
+   * - Detailed placement, worst slack, slow
+     - -10.06 ns, 215 endpoints
+     - -1.21 ns, 27 endpoints
+   * - Detailed placement, worst arbiter control path
+     - about 22 ns of arrival at ``spill_addr_r``
+     - +1.87 ns (``rd_held_r`` to ``rd_held_r``, 31 cells)
+   * - Cells after synthesis
+     - 55,975
+     - 88,029
+
+After the change 17 of the 27 failing endpoints at placement are the
+capture flops ``cap_r`` behind the bank macros' outputs (-1.21 ns, three
+cells after 9.0 ns of macro clock to data), 8 are the holding buffer data
+flops behind the write data select (-0.07 ns) and 2 are reset paths into
+``u_alloc``, which the clock tree and its reset buffering change. The
+changed unit has not been laid out, and at 88,029 cells it is past the size
+that the flow takes in one run here.
+
+Port clock latency after extraction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The outputs of ``kf_stats`` and ``kf_eof_pipe`` that failed hold with the
+latency of clock tree synthesis were not left short by the hold repair after
+global route. It met its 0.2 ns margin at every endpoint, these outputs among
+them, and the outputs have
 more than 0.9 ns of setup slack at the slow corner, so setup held nothing
 back. The slack was lost between the global route estimate and extraction.
 At ``o_own_sa[44]`` of ``kf_eof_pipe`` it falls from +0.205 ns to
@@ -311,8 +452,8 @@ At ``o_own_sa[44]`` of ``kf_eof_pipe`` it falls from +0.205 ns to
 arrives at 0.527 ns with global route parasitics and at 0.294 ns after
 extraction, and 0.100 ns is the data path, mostly the wire to the pin
 (0.166 pF estimated, 0.118 pF extracted). The whole clock tree moves from
-global route to extraction, by 0.18 to 0.37 ns per flop in ``kf_eof_pipe`` and by 0.32 to 0.41 ns in
-``kf_stats``:
+global route to extraction, by 0.18 to 0.37 ns per flop in ``kf_eof_pipe``
+and by 0.32 to 0.41 ns in ``kf_stats``:
 
 .. list-table::
    :header-rows: 1
@@ -372,7 +513,7 @@ with the changed ``syn/pnr_timing.tcl`` and ``syn/pnr_report.py``, give:
      - +0.236
      - +0.243
 
-These are the databases of the runs in the table above, not new layouts.
+These are the routed databases of the runs above, not new layouts.
 With the latency measured on each step's parasitics, the worst outputs lose
 about 0.1 ns between global route and extraction, inside the 0.2 ns margin.
 The larger dies of ``kf_buf_mgr``, ``kf_ddt`` and ``kf_queue_mgr`` have
@@ -391,8 +532,8 @@ extraction also gave a mean insertion delay of 0.201 ns against 0.302 ns
 with the fill, so a repair before fill does not see the tree that is signed
 off.
 
-Results
--------
+Earlier rounds
+--------------
 
 With the port clock, four units were taken through clock tree synthesis and
 ``kf_ddt`` through a full run, each alone with four threads. The table gives
@@ -401,8 +542,8 @@ insertion delay), the slow corner's mean beside it, and the worst setup slack
 of the flow's report after clock tree synthesis (``4_cts_final.rpt``, slow
 corner, placement parasitics). The RTL of ``kf_admit`` and ``kf_stats``
 changed after these runs, on their worst paths, and ``kf_sched`` changed with
-the pick window, so only ``kf_eof_pipe`` and ``kf_ddt`` were run on the final
-RTL.
+the pick window, so only ``kf_eof_pipe`` and ``kf_ddt`` were run on the RTL
+of that time.
 
 .. list-table::
    :header-rows: 1
@@ -425,7 +566,7 @@ RTL.
      - 0.560
      - 0.918
      - +1.20
-     - ``i_desc_valid`` to ``o_lkp_sa``, final RTL
+     - ``i_desc_valid`` to ``o_lkp_sa``
    * - ``kf_admit``
      - 3,537
      - 0.693
@@ -441,11 +582,9 @@ RTL.
      - ``i_addr`` through the counter read multiplexer into the read flop.
        The read is now picked in two steps, not laid out
 
-The run of ``kf_ddt`` on the final RTL spent 28 minutes on pin access and
-then more than two hours in global route, in repeated congestion iterations,
-and was stopped there to free the machine for the final checks, so it gives
-no figure. The
-layout of every unit on the final RTL therefore remains to be done.
+The run of ``kf_ddt`` on the RTL that wrote whole rows spent 28 minutes on
+pin access and then more than two hours in global route, in repeated
+congestion iterations, and was stopped there, so it gives no figure.
 
 Before this round, every unit was laid out again with ``syn/pnr.sh``,
 ``KF_UNITS`` set to groups of units, two to four side by side with one or
@@ -663,9 +802,12 @@ constraint because the unit runs cannot know the top-level tree.
 Not run
 -------
 
-On the final RTL only ``kf_sched``, ``kf_stats`` and ``kf_eof_pipe``
-finished their layouts, so the other units have no routed timing, DRC count
-or unrouted net count of the final RTL. ``make pnr`` does not lay out the top level, and
+On the final RTL ``kf_sched``, ``kf_eof_pipe``, ``kf_stats``,
+``kf_queue_mgr`` and ``kf_admit`` (at five ports) finished their layouts
+and pass. ``kf_buf_mgr``, ``kf_ddt``, ``kf_regs``, ``kf_ing_port``,
+``kf_egr_port`` and ``kf_egr_port_ring`` have no routed timing, DRC count or
+unrouted net count of the final RTL. ``make pnr`` does not lay out the top
+level, and
 nothing checks the paths between units. The interlink ingress port (port 8)
 is not laid out. The layout is checked by the router's DRC and a power grid
 connectivity check only. Neither the GDS merge nor KLayout DRC, LVS or IR

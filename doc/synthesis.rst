@@ -159,35 +159,7 @@ Results
 -------
 
 The figures below come from one ``make synth`` run on the full design as
-listed in ``rtl/kf_tm.f``. The RTL has changed since in these places, which
-were not synthesized again at full size:
-
-* the duplicate discard table was split into three modules with the same
-  logic
-* the pause request is masked with ``PAUSE_EN``, and writes of ``XON`` and
-  ``XOFF`` are checked against each other
-* the buffer manager takes every request into a flop, drives every ready
-  from one, flops its write grant and its finish input, and moves the
-  allocation pop to the end of the free list pointer logic
-* ``kf_stats`` registers its events and its read, and ``kf_regs`` adds a
-  wait state in the statistics window
-* admission registers its settings, and the frame pipeline registers its
-  lookup request and descriptor ready
-* the ingress port registers its stream inputs and settings, and the queue
-  counters decode the dequeue class once
-* the egress port takes its next frame in a pick window and reads word 0
-  with the metadata, and the scheduler's round robin makes a whole turn a
-  cycle
-* the buffer manager drives its read data from an output flop, has a write
-  lane per bank and picks lossless reads oldest first
-* admission aligns its pause request, registers and forwards the end
-  decision and the shared threshold, and chooses a pool per port
-* the frame pipeline lets lossless frames pass a waiting lookup, ``kf_regs``
-  registers the APB inputs in the setup phase, ``kf_stats`` reads in two
-  steps, and a held ingress beat keeps its configuration
-
-A full-size run on the final RTL was started and stopped before its report,
-so it gives no figure.
+listed in ``rtl/kf_tm.f``.
 
 .. list-table::
    :header-rows: 1
@@ -196,39 +168,44 @@ so it gives no figure.
      - Synthesis netlist
      - After floorplan
    * - instances (cells and macros)
-     - 422,016
-     - 511,252
+     - 629,588
+     - 589,587
    * - SRAM macros
      - 70
      - 70
    * - area
-     - 22.96 mm\ :sup:`2`
-     - 23.60 mm\ :sup:`2`
+     - 27.90 mm\ :sup:`2`
+     - 24.54 mm\ :sup:`2`
    * - of which macros
      - 15.02 mm\ :sup:`2`
      - 15.02 mm\ :sup:`2`
    * - worst setup slack, slow corner
-     - +2.184 ns
-     - +2.204 ns
+     - -2.144 ns
+     - +1.869 ns
    * - worst setup slack, fast corner
-     - +5.860 ns
-     - +5.868 ns
+     - +5.932 ns
+     - +6.509 ns
    * - worst hold slack
-     - -0.993 ns (slow)
-     - -0.993 ns (slow)
+     - -0.942 ns (slow)
+     - -0.942 ns (slow)
    * - worst reset path, slow corner (left out of the figures above)
-     - +0.566 ns
-     - +0.646 ns
+     - +3.214 ns
+     - +3.276 ns
 
-Setup is met at both corners. The worst paths start at the ingress stream
-inputs (3.75 ns of input delay) and run through the parser's header checks
-and the packer's word FIFO write enable. The floorplan step found no setup
-violation to repair. It removed 1,014 unused instances and gave every
-constant input its own tie cell (90,498 of them), mostly for constant
-configuration bits and the macros' tied-off BIST and mask pins.
+Setup is met at both corners after the floorplan step. Its worst path runs
+in the buffer manager's word arbiter, from the slot flag of a write lane
+(``u_arb.slot_valid_r``) through the select of the 256-bit write data into
+``u_arb.wdata_r``. The synthesis netlist fails by 2.144 ns on 296 endpoints,
+all in the same arbiter (the held flags ``rd_held`` and ``wr_held``, the
+bank address and the write data). The floorplan step's timing repair sized
+up one cell on them, after which no endpoint fails. The step also removed
+133,250 unused
+instances and gave every constant input its own tie cell (93,522 of them),
+mostly for constant configuration bits and the macros' tied-off BIST and mask
+pins.
 
-The 50 worst hold endpoints at both corners are address, data and enable pins
-of the duplicate discard table's SRAM macros, driven straight from flops with
+The worst hold endpoints at both corners are address, data and enable pins
+of the SRAM macros of the cell buffer banks, driven straight from flops with
 an ideal clock. The macro asks for about 1 ns of hold at the slow corner. The
 layout flow repairs hold with delay cells after the clock tree is built
 (``HOLD_SLACK_MARGIN`` is 0.2 ns in ``syn/config.mk``).
@@ -236,7 +213,10 @@ layout flow repairs hold with delay cells after the clock tree is built
 The first full-size run, on the RTL before the compare stage of the duplicate
 discard table, the bank arbiter's write path, the APB decode and the
 end-of-frame merge were pipelined, and with flat synthesis, gave -34.0 ns at
-the slow corner.
+the slow corner. A run on the RTL before the word arbiter computed its held
+flags a cycle ahead gave -2.133 ns after the floorplan step, on the chain
+from the read request flops through the held compares, the read pick and the
+write round robin into the spill round robin.
 
 Not run
 -------

@@ -78,7 +78,7 @@ or more each and can be left out with `make test PYTEST_ARGS='-m "not long"'`.
 The top-level tests run in parallel workers (pytest-xdist), half as many
 as `JOBS`, which defaults to the number of cores. CI runs `bash .ci/run`,
 which installs tshark, scapy, pytest and pytest-xdist and then runs
-`make lint elab test mutants formal coverage`, which took 32 minutes on
+`make lint elab test mutants formal coverage`, which took 33 minutes on
 eight cores with an empty HOME on a clean clone, beside two layout runs.
 
 | Target | What it runs |
@@ -91,7 +91,7 @@ eight cores with an empty HOME on a clean clone, beside two layout runs.
 | `make mutants` | all 30 mutants, each against its test |
 | `make model` | the Murphi models (outside CI) |
 | `make synth` | full-size synthesis and timing on IHP SG13G2 (outside CI) |
-| `make pnr` | layout of every unit at full size on IHP SG13G2, routed and timed at both corners, then `make gate` (outside CI) |
+| `make pnr` | layout of every unit on IHP SG13G2 (two past 40,000 cells at a reduced size), routed and timed at both corners, then `make gate` (outside CI) |
 | `make gate` | gate-level checks of the `make synth` netlist: reset from X in Icarus, top-level tests in Verilator (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, rumur,
@@ -120,38 +120,43 @@ column is the requirement.
 | Ten 65-byte lossless frames ending in one cycle in one bank, two of them copies of one redundant GOOSE frame | 40 cycles | 37 to 38 cycles without frames ahead; not met with a best-effort frame ahead on every port, 41 cycles after reset and 42 over the pick period | `make test` (`test_idle_port_pick_collision_twin`, `test_lossless_after_best_effort`, `test_lossless_after_best_effort_sweep`) |
 | Lossless frame to a busy 1 Gb/s port while eight idle full-rate ports read 1,518-byte lossless frames | one maximum-size frame: 1,038 cycles | not met: 1,149 to 1,209 cycles | `make test` (`test_busy_port_lossless_reads`) |
 | Lossless frame to a busy port that becomes eligible around the port's next pick, swept over the end of the frame in progress | one maximum-size frame: 1,038 cycles at 1 Gb/s, 424 at full AXI rate | 1,022 to 1,026 cycles at 1 Gb/s, 408 to 409 at full AXI rate | `make test` (`test_busy_port_pick_ahead`, `test_pick.py`) |
-| RTL line and branch coverage, top-level tests | 90% | 99.2% of lines, 99.3% of branches, 34 of 34 cover points of the test plan reached | `make coverage` |
+| RTL line and branch coverage, top-level tests | 90% | 99.3% of lines, 99.3% of branches, 34 of 34 cover points of the test plan reached | `make coverage` |
 | Proofs at reduced sizes | pass | 12 of 12 tasks: scheduler wait bound and free list unbounded, buffer cells and counts bounded at depth 13 to 19, duplicate discard exactly-once bounded at depth 20 | `make formal` |
 | Murphi models of the duplicate discard | no error | 642,072 and 9,837,841 states, no error | `make model` |
-| Layout of every unit at full size on IHP SG13G2, routed, both corners | every net routed, no router DRC violation, no negative setup or hold slack | not met. On the final RTL: `kf_sched` passes (0 DRC, setup +0.349 ns slow, +2.998 ns fast, hold +0.303 and +0.189 ns). `kf_stats` and `kf_eof_pipe` are routed with 0 DRC and positive setup (+0.607 and +0.238 ns slow) but fail hold at the fast corner at outputs (-0.200 and -0.128 ns). `kf_admit` had no congestion and was still in detailed route, at 2 violations after 19 iterations, when the session ended. The other units were not laid out on the final RTL (`doc/layout.rst`) | `make pnr` |
-| All 30 mutants | killed, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent with eqy (m03), 2 waived (m25, m35). m17 left the table with its line, and m36 was drawn in its place | `make mutants` |
+| Layout of every unit on IHP SG13G2, routed, both corners, after extraction | every net routed, no router DRC violation, no negative setup or hold slack | not met. On the final RTL five units pass: `kf_sched`, `kf_eof_pipe`, `kf_stats`, `kf_queue_mgr` and `kf_admit` at five ports, all with 0 DRC and 0 unrouted nets, worst setup +0.095 ns slow (`kf_admit`), worst hold +0.021 ns slow and +0.031 ns fast. `kf_buf_mgr` failed setup by 8.07 ns after clock tree synthesis on the RTL before its arbiter change; after the change the flow gives +2.15 ns at the floorplan and -1.21 ns at detailed placement, and it was not laid out. `kf_ddt` at eight stash entries met setup after clock tree synthesis, and its layout had not finished. `kf_regs`, `kf_ing_port`, `kf_egr_port` and `kf_egr_port_ring` were not laid out on the final RTL (`doc/layout.rst`) | `make pnr` |
+| All 30 mutants | killed, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent with eqy (m03), 2 waived (m25, m35). m13 left the table with its line, and m37 was drawn in its place | `make mutants` |
 | Synthesized netlist from X in Icarus, idle inputs | every control output known after reset | known from the first cycle after reset through the table clear and 500 cycles past it, on the netlist of the earlier RTL | `make gate` |
 | Top-level tests on the synthesized netlist | one test passes | 3 of 3 passed (`test_unicast_full_rate`, `test_forward_mask`, `test_copies_same_cycle[prp]`) on the netlist of the earlier RTL | `make gate` |
-| Full-size synthesis on IHP SG13G2, timed after the floorplan step | 80 MHz | on the earlier RTL: 511,252 instances (422,016 after synthesis, the rest tie cells), 70 SRAM macros, 23.60 mm² (macros 15.02 mm²); worst setup slack +2.204 ns slow, +5.868 ns fast; hold -0.993 ns at SRAM inputs before the clock tree. Not run on the final RTL (`doc/synthesis.rst`) | `make synth` |
+| Full-size synthesis on IHP SG13G2, timed after the floorplan step | 80 MHz | 589,587 instances (629,588 in the synthesis netlist), 70 SRAM macros, 24.54 mm² (macros 15.02 mm²); worst setup slack +1.869 ns slow, +6.509 ns fast, in the buffer manager's write data select; hold -0.942 ns at SRAM inputs before the clock tree (`doc/synthesis.rst`) | `make synth` |
 
 ## Known issues
 
-- `make pnr` has not passed. On the final RTL only `kf_sched` passes.
-  `kf_stats` (third layout) and `kf_eof_pipe` are routed with no DRC
-  violation and positive setup, but fail hold at the fast corner at outputs
-  (-0.200 ns on 27 outputs of `kf_stats`, -0.128 ns on `o_own_sa` and
-  `o_eod_desc` bits of `kf_eof_pipe`). Their port clock latency came from the
-  placement estimate of the clock tree, which extraction makes 0.34 and
-  0.28 ns faster. The flow now measures it on each step's parasitics, and
-  both routed databases pass when timed that way, but neither unit has been
-  laid out again. `kf_admit` was still in detailed route, at 2 violations after 19 iterations, when the session ended. `kf_ddt`,
-  `kf_buf_mgr`, `kf_queue_mgr`, `kf_regs`, `kf_ing_port`, `kf_egr_port` and
-  `kf_egr_port_ring` were not laid out on the final RTL (`doc/layout.rst`).
+- `make pnr` has not passed. On the final RTL `kf_sched`, `kf_eof_pipe`,
+  `kf_stats`, `kf_queue_mgr` and `kf_admit` (at five ports) pass.
+  `kf_sched`, `kf_eof_pipe` and `kf_stats` were timed again on their routed
+  databases after the port clock latency came to be measured on the
+  extracted tree; with the earlier figure `kf_stats` and `kf_eof_pipe`
+  failed output hold at the fast corner by 0.200 and 0.128 ns.
+  `kf_buf_mgr` failed setup by 8.07 ns after clock tree synthesis on the RTL
+  before its arbiter change, with overflow in global route. The changed
+  arbiter gives -1.21 ns at detailed placement (bank macro outputs into the
+  capture flops, the holding buffer data select and two reset paths), and
+  the changed unit, at 88,029 cells, was not laid out. `kf_ddt` at eight stash
+  entries met setup after clock tree synthesis, and its layout had not
+  finished. `kf_regs`,
+  `kf_ing_port`, `kf_egr_port` and `kf_egr_port_ring` were not laid out on
+  the final RTL. `kf_admit` and `kf_ddt` are laid out at a reduced size
+  (five ports, eight stash entries), as the requirements allow past 40,000
+  cells (`doc/layout.rst`).
 - The port clock takes the fast corner's mean insertion delay, so input setup
   at the slow corner stays optimistic by the difference of the two means
-  (0.24 ns in `kf_sched`, 0.36 ns in `kf_eof_pipe`, 0.43 ns in `kf_admit`,
-  0.46 ns in `kf_stats`). Paths between units are checked only as port
+  after extraction (0.25 ns in `kf_sched`, 0.33 ns in `kf_eof_pipe`,
+  0.41 ns in `kf_admit`, 0.45 ns in `kf_stats`, 0.68 ns in
+  `kf_queue_mgr`). Paths between units are checked only as port
   budgets, and the interlink ingress port and the top level are not laid
   out.
-- The full-size synthesis and the gate-level checks ran on an earlier RTL
-  (`doc/synthesis.rst`, `doc/gate.rst`) and were not run on the final RTL.
-- Hold is negative (-0.993 ns at the slow corner) at the inputs of the SRAM
-  macros in the last full-size synthesis, before there is a clock tree.
+- Hold is negative (-0.942 ns at the slow corner) at the inputs of the SRAM
+  macros in the full-size synthesis, before there is a clock tree.
   `make synth` reports it and leaves it to the layout flow's hold repair.
 - At full AXI rate, nine idle ports reading nine lossless maximum-size frames
   need more than one word read a cycle, and their reads are lossless, so a
@@ -232,9 +237,12 @@ column is the requirement.
   rounds) or 57 cycles (twelve rounds) after its last byte, against 40. The
   same load in PRP mode, or at line rate, gives 23 cycles
   (`test_own_load.py::test_lossless_behind_post_wait`).
-- The lossless holding buffers add 2 x 8 words of 256-bit flops and their
-  address compares to the buffer manager. Their timing and area have not
-  been through synthesis or layout.
+- The word arbiter of the buffer manager has 77,715 cells in the full-size
+  synthesis netlist, 38,237 of them single buffers that synthesis puts on
+  the held-word compares and the holding buffers' 2 x 8 words of 256-bit
+  flops. The floorplan step removes most buffers, but the unit as laid out
+  alone (88,029 cells after the flow's synthesis step) is past the 40,000
+  cells that the flow takes in one run here.
 - The stash of the duplicate discard table, 32 entries in flops, is now more
   than half of the unit's cells (22,968 of 43,272 after the flow's synthesis
   step).
