@@ -118,11 +118,9 @@ rebuild it from the RTL. The tests and their expected values are unchanged.
 Results
 -------
 
-The figures come from ``make gate JOBS=3`` on the netlist of one full-size
-``make synth`` run: 422,016 instances in Yosys's count, 70 of them SRAM
-macros, with the units kept as separate modules. That run predates the RTL
-changes listed in the synthesis note, so the checks have not been repeated on
-the current RTL.
+The figures come from ``make gate JOBS=2`` on the netlist of the full-size
+``make synth`` run given in the synthesis note, with the units kept as
+separate modules, on a machine shared with two layout runs.
 
 .. list-table::
    :header-rows: 1
@@ -133,48 +131,44 @@ the current RTL.
      - Peak memory
    * - Icarus compile
      - compiled
-     - 57 s
-     - 4.6 GB
+     - 87 s
+     - 6.9 GB
    * - Reset from X
      - pass, control outputs known from the first reset cycle on,
        ``o_rx_tready`` high on every port from cycle 258 after reset, 758
        cycles checked
-     - 121 s
-     - 1.6 GB
+     - 115 s
+     - 2.4 GB
    * - Yosys cell expansion
      - no kit cell left, no undriven net
-     - 229 s
-     - 4.6 GB
+     - 189 s
+     - 6.8 GB
    * - Verilator
      - C++ written
-     - 477 s
-     - 6.1 GB
-   * - C++ compile, ``-O0``, 3 jobs
+     - 532 s
+     - 8.6 GB
+   * - C++ compile, ``-O0``, 2 jobs
      - built
-     - 116 s
-     - 0.6 GB per compiler
+     - 109 s
+     - 0.8 GB per compiler
    * - ``test_unicast_full_rate``
-     - pass, 4,030 cycles
-     - 13 s
+     - pass, ended at cycle 4,158
+     - 37 s for the three tests
      - under 0.1 GB
    * - ``test_forward_mask``
-     - pass, 3,226 cycles
-     - 9 s
-     - under 0.1 GB
+     - pass, ended at cycle 3,364
+     -
+     -
    * - ``test_copies_same_cycle[prp]``
-     - pass, 5,121 cycles
-     - 14 s
-     - under 0.1 GB
+     - pass, ended at cycle 5,263
+     -
+     -
 
-The whole target took about 17 minutes. The netlist runs at 300 to 370
-cycles per second. An earlier build with ``-O1``, in which Verilator joined
-its output into one file per job and compiled it itself, took 27 minutes for
-Verilator and the C++ together, while Verilator kept its 6.1 GB and three
-compilers of about 1 GB each ran beside it. The tests ran no faster on it.
+The whole target took about 18 minutes.
 
-Both checks were also run on a copy of the netlist with two faults added at
-the top level: ``o_irq`` ORed with a flop that is never reset, and bit 4 of
-port 2's ``o_tx_tdata`` inverted. The reset check failed naming ``o_irq``, and
+Both checks were also run, on the netlist of an earlier ``make synth`` run,
+on a copy with two faults added at the top level: ``o_irq`` ORed with a flop
+that is never reset, and bit 4 of port 2's ``o_tx_tdata`` inverted. The reset check failed naming ``o_irq``, and
 both path tests failed with the frames to port 2 reported missing and their
 altered copies unexpected, on no other port.
 
