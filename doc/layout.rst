@@ -316,9 +316,9 @@ latency after extraction`_).
      - 7.29
      - met after clock tree synthesis
      - not reached
-     - not reached
+     - global route failed, 1,799 overflows
      - 1.327 (placement)
-     - not finished
+     - fails global route
    * - ``kf_regs``, ``kf_ing_port``, ``kf_egr_port``, ``kf_egr_port_ring``
      - full
      - not run
@@ -390,6 +390,22 @@ At five ports the global route of ``kf_admit`` had no overflow on any layer
 (12.0% of the routing resources used), and its detailed route went from
 19,909 violations after the first iteration to none, in 85 of the run's
 119 minutes.
+
+Duplicate discard table
+~~~~~~~~~~~~~~~~~~~~~~~
+
+At eight stash entries ``kf_ddt`` has 22,763 cells after synthesis and met
+setup after clock tree synthesis, but its global route ended with congestion
+(GRT-0116), 32 minutes into the run: 1,799 overflows, 1,265 of them on Metal2, 359
+on Metal4, 155 on Metal3 and 20 on Metal5, with usage at 19 % overall. Of
+the 1,769 regions in the congestion report, 1,737 are one track through a
+tile with no capacity at all, and all of them lie between x = 60 and 900 um
+and y = 300 and 1,200 um. The macro placer put the 24 macros (784 by 119 um,
+every pin on one long edge) in two stacked columns along the left and right
+die edges, 80 um apart, which is two halos of 40 um. The congested tiles are
+in and beside the channels of the lower left column, where the pins of the
+macros above and below and the wrapper logic placed there must leave the
+channel towards the table logic in the middle of the die.
 
 Buffer manager
 ~~~~~~~~~~~~~~
