@@ -144,9 +144,8 @@ column is the requirement.
   the changed unit, at 88,029 cells, was not laid out. `kf_ddt` at eight stash
   entries met setup after clock tree synthesis but failed global route with
   1,799 overflows, all in and beside the 80 um channels between the stacked
-  macros of one column. `kf_regs`,
-  `kf_ing_port`, `kf_egr_port` and `kf_egr_port_ring` were not laid out on
-  the final RTL. `kf_admit` and `kf_ddt` are laid out at a reduced size
+  macros of one column. `kf_regs`, `kf_ing_port`, `kf_egr_port` and
+  `kf_egr_port_ring` were not laid out on the final RTL. `kf_admit` and `kf_ddt` are laid out at a reduced size
   (five ports, eight stash entries), as the requirements allow past 40,000
   cells (`doc/layout.rst`).
 - The port clock takes the fast corner's mean insertion delay, so input setup
@@ -239,11 +238,11 @@ column is the requirement.
   same load in PRP mode, or at line rate, gives 23 cycles
   (`test_own_load.py::test_lossless_behind_post_wait`).
 - The word arbiter of the buffer manager has 77,715 cells in the full-size
-  synthesis netlist, 38,237 of them single buffers that synthesis puts on
-  the held-word compares and the holding buffers' 2 x 8 words of 256-bit
-  flops. The floorplan step removes most buffers, but the unit as laid out
-  alone (88,029 cells after the flow's synthesis step) is past the 40,000
-  cells that the flow takes in one run here.
+  synthesis netlist, 38,237 of them single buffers, beside 5,792 flops. The
+  floorplan step removes 133,250 instances from the whole design, but the
+  buffer manager laid out alone (88,029 cells after the flow's synthesis
+  step) is past the 40,000 cells that the flow takes in one run here. Where
+  synthesis puts those buffers was not examined.
 - The stash of the duplicate discard table, 32 entries in flops, is now more
   than half of the unit's cells (22,968 of 43,272 after the flow's synthesis
   step).
