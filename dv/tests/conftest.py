@@ -194,6 +194,17 @@ class Bench:
                 self._apply_frame(frame)
             position += len(group)
 
+    def replay_after_reset(self, reset):
+        """Replay, leaving out the frames cut by the reset, which the block discards, and
+        return them as (port, index)."""
+        cut = {(record.port, record.index) for record in self.log.txq
+               if record.first <= reset.last < record.last}
+        apply_frame = self._apply_frame
+        self._apply_frame = lambda frame: None if (frame.port, frame.index) in cut \
+            else apply_frame(frame)
+        self.replay()
+        return cut
+
     def _apb_event(self, number, request, record):
         # Ingress port settings are sampled on the first beat, so a write that lands in the
         # middle of a frame of that port is applied after the frame.

@@ -194,14 +194,8 @@ def test_reset_under_traffic_accounting(bench):
     log = sim.run(bench.stim, bench.name, seed=bench.seed)
     bench.log = log
 
-    # Frames cut by the reset are discarded by the block, so the model never sees them
     reset = log.resets[1]
-    cut = {(record.port, record.index) for record in log.txq
-           if record.first <= reset.last < record.last}
-    apply_frame = bench._apply_frame
-    bench._apply_frame = lambda frame: None if (frame.port, frame.index) in cut \
-        else apply_frame(frame)
-    bench.replay()
+    cut = bench.replay_after_reset(reset)
 
     problems = list(bench.problems) + sim.check_aborts(log)
     problems += sim.compare_egress(bench.model, log, (reset.last, NEVER))

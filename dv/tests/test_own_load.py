@@ -994,6 +994,20 @@ def check_burst(bench, sent, base):
     bench.drain(200)
 
 
+def ring_returns(bench, sent, carried):
+    """Our frames back from the ring on the other interlink, and the carried frames again
+    on both interlinks towards port 5."""
+    returns = []
+    for seq, data in enumerate(sent):
+        for left in INTERLINKS:
+            returns.append(bench.tx(OTHER[left], returned(data, seq, left), 1 << left))
+    carried_returns = []
+    for data in carried:
+        for port in INTERLINKS:
+            carried_returns.append(bench.tx(port, data, 1 << 5))
+    return returns, carried_returns
+
+
 def test_credit_return_paths(request):
     """In HSR mode, edge frames that could post an own entry (bound for an interlink) end
     every way the pipeline allows: with the error flag, short, long, with bad tkeep, cut
@@ -1091,14 +1105,7 @@ def test_credit_return_paths(request):
     check_burst(bench, sent, next(counter) * 8)
 
     # The ring brings everything back
-    returns = []
-    for seq, data in enumerate(sent):
-        for left in INTERLINKS:
-            returns.append(bench.tx(OTHER[left], returned(data, seq, left), 1 << left))
-    carried_returns = []
-    for data in carried:
-        for port in INTERLINKS:
-            carried_returns.append(bench.tx(port, data, 1 << 5))
+    returns, carried_returns = ring_returns(bench, sent, carried)
     bench.sync()
     bench.drain(500)
     marks, model_dup = final_reads(bench)
@@ -1164,14 +1171,7 @@ def test_reset_with_posts_waiting(request, round_cut, cycles):
             sent.append(data)
     bench.sync()
     bench.drain(300)
-    returns = []
-    for seq, data in enumerate(sent):
-        for left in INTERLINKS:
-            returns.append(bench.tx(OTHER[left], returned(data, seq, left), 1 << left))
-    carried_returns = []
-    for data in carried:
-        for port in INTERLINKS:
-            carried_returns.append(bench.tx(port, data, 1 << 5))
+    returns, carried_returns = ring_returns(bench, sent, carried)
     bench.sync()
     bench.drain(300)
     marks, model_dup = final_reads(bench)
@@ -1179,14 +1179,8 @@ def test_reset_with_posts_waiting(request, round_cut, cycles):
     log = sim.run(bench.stim, bench.name, seed=bench.seed)
     bench.log = log
 
-    # Frames cut by the reset never reach the model
     reset = log.resets[1]
-    cut = {(record.port, record.index) for record in log.txq
-           if record.first <= reset.last < record.last}
-    apply_frame = bench._apply_frame
-    bench._apply_frame = lambda frame: None if (frame.port, frame.index) in cut \
-        else apply_frame(frame)
-    bench.replay()
+    cut = bench.replay_after_reset(reset)
     bench.problems += egress_problems(bench, (reset.last, 1 << 62))
     bench.problems += read_problems(bench, marks, model_dup)
     removed = outcome_count(bench, returns, "own")
