@@ -126,7 +126,7 @@ column is the requirement.
 | Layout of every unit on IHP SG13G2, routed, both corners, after extraction | every net routed, no router DRC violation, no negative setup or hold slack | not met. On the final RTL five units pass: `kf_sched`, `kf_eof_pipe`, `kf_stats`, `kf_queue_mgr` and `kf_admit` at five ports, all with 0 DRC and 0 unrouted nets, worst setup +0.095 ns slow (`kf_admit`), worst hold +0.021 ns slow and +0.031 ns fast. `kf_buf_mgr` failed setup by 8.07 ns after clock tree synthesis on the RTL before its arbiter change; after the change the flow gives +2.15 ns at the floorplan and -1.21 ns at detailed placement, and it was not laid out. `kf_ddt` at eight stash entries met setup after clock tree synthesis but failed global route with 1,799 overflows in the channels between its stacked macros. `kf_regs`, `kf_ing_port`, `kf_egr_port` and `kf_egr_port_ring` were not laid out on the final RTL (`doc/layout.rst`) | `make pnr` |
 | All 30 mutants | killed, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent with eqy (m03), 2 waived (m25, m35). m13 left the table with its line, and m37 was drawn in its place | `make mutants` |
 | Synthesized netlist from X in Icarus, idle inputs | every control output known after reset | known from the first cycle after reset through the table clear and 500 cycles past it | `make gate` |
-| Top-level tests on the synthesized netlist | one test passes | 3 of 3 passed (`test_unicast_full_rate`, `test_forward_mask`, `test_copies_same_cycle[prp]`) | `make gate` |
+| Top-level tests on the synthesized netlist | one test passes | 3 of 3 passed (`test_unicast_full_rate`, `test_forward_mask`, `test_copies_same_cycle[prp]`), on the synthesis netlist and on the netlist after the floorplan step | `make gate` |
 | Full-size synthesis on IHP SG13G2, timed after the floorplan step | 80 MHz | 589,587 instances (629,588 in the synthesis netlist), 70 SRAM macros, 24.54 mm² (macros 15.02 mm²); worst setup slack +1.869 ns slow, +6.509 ns fast, in the buffer manager's write data select; hold -0.942 ns at SRAM inputs before the clock tree (`doc/synthesis.rst`) | `make synth` |
 
 ## Known issues
