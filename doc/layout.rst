@@ -307,9 +307,9 @@ latency after extraction`_).
      - 17.64
      - -8.07 after clock tree synthesis
      - not reached
-     - not reached
+     - global route failed, 135,867 overflows
      - 2.211 (placement)
-     - laid out on the RTL before the arbiter change below, not finished
+     - fails, on the RTL before the arbiter change below
    * - ``kf_ddt``
      - 8 stash entries
      - not reached
@@ -417,9 +417,10 @@ from the read request flops through the held-word compares, the read pick,
 the kept bank and the write round robin into the spill round robin and
 ``u_arb.spill_addr_r``. The same path failed the full-size synthesis by
 2.13 ns after the floorplan step, the only failing paths of the whole
-design there. The global route of that run went through 30 extra
-iterations against overflow around the bank macros' data pins and started
-a second round of them, and it had not finished.
+design there. Its global route went through two rounds of 30 extra
+iterations against overflow, which started around the bank macros' data
+pins, and failed after 4.3 hours of the run with 135,867 overflows (Metal2
+and Metal3 at 54 % and 48 % usage).
 
 The arbiter has since been restructured (see the buffer manager in the
 microarchitecture note): its held flags come from flops, its spill pick and
