@@ -319,10 +319,19 @@ latency after extraction`_).
      - global route failed, 1,799 overflows
      - 1.327 (placement)
      - fails global route
-   * - ``kf_regs``, ``kf_ing_port``, ``kf_egr_port``, ``kf_egr_port_ring``
+   * - ``kf_regs``
+     - full
+     - not reached
+     - 0.74
+     - met after global route
+     - met after global route
+     - 26,546 after the second detailed route iteration
+     - not reached
+     - detailed route not finished
+   * - ``kf_ing_port``, ``kf_egr_port``, ``kf_egr_port_ring``
      - full
      - not run
-     - 0.74, 0.67, 0.58, 0.58
+     - 0.67, 0.58, 0.58
      - not run
      - not run
      - not run
@@ -340,6 +349,12 @@ extracted design. The clone of the ``kf_stats`` run predates two fields of
 the package (the redundancy mode of the descriptor and of the metadata) and
 the own-post depth, none of which ``kf_stats`` reads, and ``kf_stats.sv``
 itself is unchanged, so its synthesized netlist is that of the final RTL.
+
+``kf_regs`` (17,890 cells after synthesis) met setup after clock tree
+synthesis and after the timing repair of global route, which had no
+overflow (28.7 % of the routing resources used). Its detailed route went
+from 31,309 violations after the first iteration to 26,546 after the third
+and had not finished when the runs had to end, so it gives no routed figure.
 
 ``kf_queue_mgr`` was routed in 49 minutes. Before its report step a comment
 in ``syn/constraint.sdc`` of its clone changed, and since the flow's make
