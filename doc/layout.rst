@@ -353,7 +353,7 @@ itself is unchanged, so its synthesized netlist is that of the final RTL.
 ``kf_regs`` (17,890 cells after synthesis) met setup after clock tree
 synthesis and after the timing repair of global route, which had no
 overflow (28.7 % of the routing resources used). Its detailed route went
-from 31,309 violations after the first iteration to 26,546 after the third
+from 31,309 violations after the first iteration to 26,546 after the second
 and had not finished when the runs had to end, so it gives no routed figure.
 
 ``kf_queue_mgr`` was routed in 49 minutes. Before its report step a comment

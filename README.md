@@ -146,7 +146,7 @@ column is the requirement.
   entries met setup after clock tree synthesis but failed global route with
   1,799 overflows, all in and beside the 80 um channels between the stacked
   macros of one column. `kf_regs` met setup after global route and had
-  not finished detailed route (26,546 violations after three iterations).
+  not finished detailed route (26,546 violations after two iterations).
   `kf_ing_port`, `kf_egr_port` and `kf_egr_port_ring` were not laid out on
   the final RTL. `kf_admit` and `kf_ddt` are laid out at a reduced size
   (five ports, eight stash entries), as the requirements allow past 40,000
