@@ -318,7 +318,8 @@ latency after extraction`_).
      - not reached
      - global route failed, 1,799 overflows
      - 1.327 (placement)
-     - fails global route
+     - fails global route with 80 um channels; with 120 um channels global
+       route passes, detailed route not run
    * - ``kf_regs``
      - full
      - not reached
@@ -421,6 +422,14 @@ die edges, 80 um apart, which is two halos of 40 um. The congested tiles are
 in and beside the channels of the lower left column, where the pins of the
 macros above and below and the wrapper logic placed there must leave the
 channel towards the table logic in the middle of the die.
+
+We therefore set the vertical macro halo of ``kf_ddt`` to 60 um
+(``MACRO_PLACE_HALO`` 40 60 in ``syn/config.mk``), which makes the channels
+120 um high with the same two columns. Run with the flow's ``grt`` target to
+global route, in 16 minutes, the unit then had no overflow on any layer
+(17.0 % of the routing resources used), and the timing repair after global
+route left setup at +0.140 ns and met the hold margin. It was not taken on
+through detailed route, so ``kf_ddt`` has no routed figure.
 
 Buffer manager
 ~~~~~~~~~~~~~~

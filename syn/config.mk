@@ -41,6 +41,9 @@ endif
 # the compare and verdict, stay at full size.
 ifeq ($(KF_UNIT),kf_ddt)
 export VERILOG_TOP_PARAMS = STASH 8
+# Channels of 120 um between the stacked macros, whose pins all face them.
+# With the platform's 80 um the global route overflowed in the channels.
+export MACRO_PLACE_HALO = 40 60
 endif
 KF_SOURCES = { grep '^rtl/common/' rtl/kf_tm.f; echo '-f rtl/$(KF_UNIT_DIR)/$(KF_UNIT_DIR).f'; }
 endif
