@@ -31,6 +31,7 @@ module kf_buf_arb
     input  logic    [NUM_PORTS-1:0] i_rd_valid,
     output logic    [NUM_PORTS-1:0] o_rd_ready,
     input  rd_req_t [NUM_PORTS-1:0] i_rd_req,
+    input  logic    [NUM_PORTS-1:0] i_rd_urgent,
 
     // Words that the request flops load at the next edge
     input cell_t [NUM_PORTS-1:0]                 i_wr_next_cell,
@@ -196,7 +197,7 @@ module kf_buf_arb
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      rd_lossless[p]  = i_rd_req[p].lossless;
+      rd_lossless[p]  = i_rd_req[p].lossless || i_rd_urgent[p];
       wr_lossless[p]  = i_wr_req[p].lossless;
       rd_next_addr[p] = word_addr(i_rd_next_cell[p][BANK_IDX_W:1], i_rd_next_word[p]);
       wr_next_addr[p] = word_addr(i_wr_next_cell[p][BANK_IDX_W:1], i_wr_next_word[p]);

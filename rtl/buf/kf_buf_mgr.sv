@@ -60,6 +60,8 @@ module kf_buf_mgr
     input  logic    [NUM_PORTS-1:0] i_rd_valid,
     output logic    [NUM_PORTS-1:0] o_rd_ready,
     input  rd_req_t [NUM_PORTS-1:0] i_rd_req,
+    // May rise while a read waits, never falls before its ready
+    input  logic    [NUM_PORTS-1:0] i_rd_urgent,
     output logic    [NUM_PORTS-1:0] o_rd_rsp,
     output logic    [WORD_BITS-1:0] o_rd_data,
 
@@ -112,6 +114,7 @@ module kf_buf_mgr
   logic      [ NUM_PORTS-1:0] rd_pend;
   logic      [ NUM_PORTS-1:0] rd_taken;
   rd_req_t   [ NUM_PORTS-1:0] rd_pend_req;
+  logic      [ NUM_PORTS-1:0] rd_urgent_r;
   table_rd_t [ NUM_PORTS-1:0] meta_rd_req;
   logic      [ NUM_PORTS-1:0] meta_pend;
   logic      [ NUM_PORTS-1:0] meta_taken;
@@ -212,6 +215,16 @@ module kf_buf_mgr
       .i_taken(rd_taken)
   );
 
+  // The urgent flag has a flop of its own beside the request flops, because
+  // it can rise while the request waits
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_urgent_r <= '0;
+    end else begin
+      rd_urgent_r <= i_rd_valid & i_rd_urgent;
+    end
+  end
+
   // Cell banks
   kf_buf_arb #(
       .NUM_PORTS (NUM_PORTS),
@@ -225,6 +238,7 @@ module kf_buf_mgr
       .i_rd_valid    (rd_pend),
       .o_rd_ready    (rd_taken),
       .i_rd_req      (rd_pend_req),
+      .i_rd_urgent   (rd_urgent_r),
       .i_wr_next_cell(wr_next_cell),
       .i_wr_next_word(wr_next_word),
       .i_rd_next_cell(rd_next_cell),

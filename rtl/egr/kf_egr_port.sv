@@ -43,6 +43,7 @@ module kf_egr_port
     output logic                    o_rd_valid,
     input  logic                    i_rd_ready,
     output rd_req_t                 o_rd_req,
+    output logic                    o_rd_urgent,
     input  logic                    i_rd_rsp,
     input  logic    [WORD_BITS-1:0] i_rd_data,
 
@@ -143,6 +144,7 @@ module kf_egr_port
       .o_rd_valid        (o_rd_valid),
       .i_rd_ready        (i_rd_ready),
       .o_rd_req          (o_rd_req),
+      .o_rd_urgent       (o_rd_urgent),
       .i_rd_rsp          (i_rd_rsp),
       .i_word_count      (word_count),
       .o_rd_pending      (rd_pending),

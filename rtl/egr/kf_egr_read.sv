@@ -53,6 +53,7 @@ module kf_egr_read
     output logic                       o_rd_valid,
     input  logic                       i_rd_ready,
     output rd_req_t                    o_rd_req,
+    output logic                       o_rd_urgent,
     input  logic                       i_rd_rsp,
     input  logic    [WORD_COUNT_W-1:0] i_word_count,
     output logic    [WORD_COUNT_W-1:0] o_rd_pending,
@@ -544,6 +545,7 @@ module kf_egr_read
   assign o_flush_len = pend_meta_r.len;
   assign o_early_word = (early_state_r == EARLY_DONE);
   assign o_rd_pending = tag_count;
+  assign o_rd_urgent = 1'b0;
 
 `ifndef SYNTHESIS
   // Handshakes

@@ -124,6 +124,7 @@ module kf_tm_top
   logic        [ NUM_PORTS-1:0]                  rd_valid;
   logic        [ NUM_PORTS-1:0]                  rd_ready;
   rd_req_t     [ NUM_PORTS-1:0]                  rd_req;
+  logic        [ NUM_PORTS-1:0]                  rd_urgent;
   logic        [ NUM_PORTS-1:0]                  rd_rsp;
   logic        [ WORD_BITS-1:0]                  rd_data;
   logic        [ NUM_PORTS-1:0]                  rel_valid;
@@ -382,6 +383,7 @@ module kf_tm_top
       .i_rd_valid        (rd_valid),
       .o_rd_ready        (rd_ready),
       .i_rd_req          (rd_req),
+      .i_rd_urgent       (rd_urgent),
       .o_rd_rsp          (rd_rsp),
       .o_rd_data         (rd_data),
       .i_rel_valid       (rel_valid),
@@ -454,6 +456,7 @@ module kf_tm_top
         .o_rd_valid        (rd_valid[p]),
         .i_rd_ready        (rd_ready[p]),
         .o_rd_req          (rd_req[p]),
+        .o_rd_urgent       (rd_urgent[p]),
         .i_rd_rsp          (rd_rsp[p]),
         .i_rd_data         (rd_data),
         .o_rel_valid       (rel_valid[p]),

@@ -122,6 +122,7 @@ module fv_buf
       .i_rd_valid        ('0),
       .o_rd_ready        (rd_ready),
       .i_rd_req          ('0),
+      .i_rd_urgent       ('0),
       .o_rd_rsp          (rd_rsp),
       .o_rd_data         (rd_data),
       .i_rel_valid       (i_rel_valid),

@@ -61,6 +61,7 @@ module tb_buf;
   logic        [NUM_PORTS-1:0] link_rd_lossless = '0;
   logic        [NUM_PORTS-1:0] rd_valid = '0;
   rd_req_t     [NUM_PORTS-1:0] rd_req = '0;
+  logic        [NUM_PORTS-1:0] rd_urgent = '0;
   logic        [NUM_PORTS-1:0] rel_valid = '0;
   cell_t       [NUM_PORTS-1:0] rel_cell = '0;
 
@@ -118,6 +119,7 @@ module tb_buf;
       .i_rd_valid        (rd_valid),
       .o_rd_ready        (rd_ready),
       .i_rd_req          (rd_req),
+      .i_rd_urgent       (rd_urgent),
       .o_rd_rsp          (rd_rsp),
       .o_rd_data         (rd_data),
       .i_rel_valid       (rel_valid),
