@@ -3,7 +3,11 @@ SHELL := /bin/bash
 BUILD ?= build
 SEED ?= 1
 JOBS ?= $(shell nproc)
-PYTHON ?= python3
+# The tests run in a virtual environment of their own under the build folder,
+# because the distribution's python3 may refuse pip installs
+VENV ?= $(BUILD)/venv
+PYTHON ?= $(VENV)/bin/python
+PY_DEPS := $(filter $(VENV)/bin/python,$(PYTHON))
 # Top-level tests run in parallel workers (pytest-xdist), each simulation
 # on one core
 PYTEST_JOBS ?= $(shell n=$$(( $(JOBS) / 2 )); echo $$(( n > 0 ? n : 1 )))
@@ -25,9 +29,15 @@ VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -O2 \
 	-CFLAGS "$(SIM_OPT)" -MAKEFLAGS "OPT_FAST=$(SIM_OPT) OPT_SLOW=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT)" \
 	rtl/lint.vlt
 
-.PHONY: all lint elab test unit top-sim coverage mutants formal model synth pnr gate clean
+.PHONY: all lint elab test unit top-sim coverage mutants formal model synth pnr gate venv clean
 
 all: lint elab test
+
+venv: $(VENV)/bin/python
+
+$(VENV)/bin/python:
+	python3 -m venv $(VENV)
+	$(VENV)/bin/pip install -q --disable-pip-version-check scapy pytest pytest-xdist
 
 # Lint: Verilator -Wall and slang on the shipped build, Verible format of every RTL file
 lint:
@@ -66,13 +76,13 @@ $(BUILD)/top/obj/Vtb_top: $(RTL_SRC) $(wildcard dv/top/*.sv dv/top/*.f)
 
 top-sim: $(BUILD)/top/obj/Vtb_top
 
-test: unit top-sim
+test: unit top-sim $(PY_DEPS)
 	$(PYTHON) dv/tests/check_header.py
 	KFTM_BUILD=$(abspath $(BUILD)/top) $(PYTHON) -m pytest -q -p no:cacheprovider $(PYTEST_PAR) $(PYTEST_ARGS) dv/tests
 
 # The top-level tests again on a build with line and branch coverage
 # The build comes first so the parallel test workers find it done
-coverage:
+coverage: $(PY_DEPS)
 	rm -rf $(BUILD)/cov/top/runs
 	KFTM_COVERAGE=1 KFTM_BUILD=$(abspath $(BUILD)/cov/top) $(PYTHON) -c \
 	  'import sys; sys.path.insert(0, "dv/top"); import kftm_sim; kftm_sim.build()'
@@ -80,7 +90,7 @@ coverage:
 	$(PYTHON) scripts/coverage.py --info $(BUILD)/cov/merged.info $(BUILD)/cov/top/runs
 
 # Deliberate test bugs, each against the test named in its row
-mutants:
+mutants: $(PY_DEPS)
 	$(PYTHON) scripts/mutants.py run --seed $(SEED)
 
 # Proofs at reduced sizes
@@ -88,18 +98,18 @@ formal:
 	FORMAL_BUILD=$(abspath $(BUILD)/formal) bash dv/formal/run.sh
 
 # Synthesis and timing on IHP SG13G2
-synth:
+synth: $(PY_DEPS)
 	bash syn/synth.sh
 	$(PYTHON) syn/report.py
 
 # Layout of every unit on IHP SG13G2, then the gate-level checks, outside CI.
 # The summary runs even when a unit's flow failed, so that every unit is listed.
-pnr:
+pnr: $(PY_DEPS)
 	bash syn/pnr.sh; status=$$?; $(PYTHON) syn/pnr_report.py && $(MAKE) gate && exit $$status
 
 # Gate-level checks on the netlist of make synth
 GATE_NETLIST ?= $(BUILD)/synth/results/ihp-sg13g2/kf_tm/base/1_2_yosys.v
-gate:
+gate: $(PY_DEPS)
 	GATE_BUILD=$(abspath $(BUILD)/gate) GATE_JOBS=$(JOBS) PYTHON=$(PYTHON) bash dv/gate/run.sh $(GATE_NETLIST)
 
 # Murphi models of the duplicate discard protocol, outside CI

@@ -77,7 +77,9 @@ The test command is `make test`. The tests marked `long` run for a minute
 or more each and can be left out with `make test PYTEST_ARGS='-m "not long"'`.
 The top-level tests run in parallel workers (pytest-xdist), half as many
 as `JOBS`, which defaults to the number of cores. CI runs `bash .ci/run`,
-which installs tshark, scapy, pytest and pytest-xdist and then runs
+which installs tshark and Python's venv module from the distribution, puts
+scapy, pytest and pytest-xdist into a virtual environment under `build/venv`
+(`make venv`, which the Python targets make on their own) and then runs
 `make lint elab test mutants formal coverage`, which took 33 minutes on
 eight cores with an empty HOME on a clean clone, beside two layout runs.
 
@@ -95,7 +97,8 @@ eight cores with an empty HOME on a clean clone, beside two layout runs.
 | `make gate` | gate-level checks of the `make synth` netlist: reset from X in Icarus, top-level tests in Verilator (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, rumur,
-the OpenROAD flow with the IHP SG13G2 kit, Python 3.11 with scapy and pytest,
+the OpenROAD flow with the IHP SG13G2 kit, the distribution's Python 3.13
+with scapy, pytest and pytest-xdist in a virtual environment,
 and tshark.
 
 ## Measured results
