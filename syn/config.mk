@@ -7,7 +7,7 @@ export KF_ROOT
 # Unit to build on its own (make pnr), or the whole top level when empty.
 # Each unit is its module with the sources of its folder and rtl/common.
 KF_UNIT ?=
-KF_UNIT_DIRS = kf_ing_port:ing kf_egr_port:egr kf_egr_port_ring:egr kf_sched:que \
+KF_UNIT_DIRS = kf_ing_port:ing kf_ing_port_ring:ing kf_egr_port:egr kf_egr_port_ring:egr kf_sched:que \
   kf_buf_mgr:buf kf_ddt:ddt kf_admit:adm kf_eof_pipe:pipe kf_queue_mgr:que \
   kf_regs:regs kf_stats:regs
 
@@ -23,8 +23,8 @@ endif
 export DESIGN_NAME = $(patsubst %_ring,%,$(KF_UNIT))
 export DESIGN_NICKNAME = $(KF_UNIT)
 # An egress port on an interlink (port 8) inserts the redundancy tag or
-# trailer, which an edge port never does, so it is laid out as a unit of
-# its own
+# trailer, which an edge port never does, and an ingress port on an
+# interlink has no pause logic, so each is laid out as a unit of its own
 ifneq ($(filter %_ring,$(KF_UNIT)),)
 export VERILOG_TOP_PARAMS = PORT 8
 endif
@@ -110,6 +110,7 @@ else
 # routing tracks apart, set it for the ports, the scheduler and the frame
 # pipeline, whose configuration inputs run to thousands of bits.
 KF_DIE_SIDE_kf_ing_port = 820
+KF_DIE_SIDE_kf_ing_port_ring = 820
 KF_DIE_SIDE_kf_egr_port = 760
 KF_DIE_SIDE_kf_egr_port_ring = 760
 KF_DIE_SIDE_kf_sched = 660

@@ -4,7 +4,7 @@ set -uo pipefail
 
 root="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
 work="${KF_PNR_DIR:-$root/build/pnr}"
-units="${KF_UNITS:-kf_ddt kf_admit kf_stats kf_buf_mgr kf_queue_mgr kf_regs kf_ing_port kf_egr_port kf_egr_port_ring kf_eof_pipe kf_sched}"
+units="${KF_UNITS:-kf_ddt kf_admit kf_stats kf_buf_mgr kf_queue_mgr kf_regs kf_ing_port kf_ing_port_ring kf_egr_port kf_egr_port_ring kf_eof_pipe kf_sched}"
 jobs="${KF_PNR_JOBS:-3}"
 cores="${KF_PNR_CORES:-2}"
 export TMPDIR=/tmp

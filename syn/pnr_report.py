@@ -14,7 +14,7 @@ ROOT = Path(__file__).resolve().parent.parent
 WORK = Path(os.environ.get("KF_PNR_DIR", ROOT / "build" / "pnr"))
 UNITS = os.environ.get(
     "KF_UNITS",
-    "kf_ddt kf_admit kf_stats kf_buf_mgr kf_queue_mgr kf_regs kf_ing_port kf_egr_port kf_egr_port_ring "
+    "kf_ddt kf_admit kf_stats kf_buf_mgr kf_queue_mgr kf_regs kf_ing_port kf_ing_port_ring kf_egr_port kf_egr_port_ring "
     "kf_eof_pipe kf_sched",
 ).split()
 
