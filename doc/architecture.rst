@@ -417,6 +417,15 @@ other bank's fill may still use the same lane in that cycle:
    into the buffer instead, which is when the other bank has no write of a
    port waiting, the buffer has room and no drain is urgent.
 
+Each holding buffer is a module of its own (``kf_buf_hold``), which shows
+the arbiter the address and valid bit of every entry. It is not the common
+FIFO, because every request must be compared with every entry and not only
+with the head. It keeps no count beside the valid bits. The held words run
+from the head without a gap, so the entry at the tail is valid only when the
+buffer is full and the one after it only when at most one entry is free.
+The room for a new word and the word left to drain are read from these bits
+and from the entry at the head and the one after it.
+
 Every word read and write request is compared with the eight entries and
 with the word on its way in. A read of a held word is not picked until its
 word has been drained. It keeps no bank either, so it never blocks the

@@ -2,6 +2,7 @@ rtl/buf/kf_buf_rr.sv
 rtl/buf/kf_buf_age.sv
 rtl/buf/kf_buf_pick.sv
 rtl/buf/kf_buf_req.sv
+rtl/buf/kf_buf_hold.sv
 rtl/buf/kf_buf_arb.sv
 rtl/buf/kf_buf_free.sv
 rtl/buf/kf_buf_alloc.sv

@@ -47,14 +47,23 @@ module kf_buf_arb
   localparam int WORD_ADDR_W = BANK_IDX_W + WORD_IDX_W;
   localparam int WORD_DEPTH = BANK_CELLS * WORDS_PER_CELL;
   localparam int HOLD_DEPTH = 8;
-  localparam int HOLD_IDX_W = $clog2(HOLD_DEPTH);
-  localparam int HOLD_CNT_W = HOLD_IDX_W + 1;
 
   typedef logic [WORD_ADDR_W-1:0] word_addr_t;
+  typedef word_addr_t [HOLD_DEPTH-1:0] hold_addr_t;
 
   function automatic word_addr_t word_addr(input logic [BANK_IDX_W-1:0] index,
                                            input logic [WORD_IDX_W-1:0] word);
     word_addr = {index, word};
+  endfunction
+
+  // Word in a holding buffer or in the spill on its way there
+  function automatic logic held_word(input logic [HOLD_DEPTH-1:0] valid, input hold_addr_t entries,
+                                     input logic spill, input word_addr_t spill_addr,
+                                     input word_addr_t addr);
+    held_word = spill && (spill_addr == addr);
+    for (int e = 0; e < HOLD_DEPTH; e++) begin
+      held_word = held_word || (valid[e] && (entries[e] == addr));
+    end
   endfunction
 
   // Request banks and classes
@@ -125,18 +134,16 @@ module kf_buf_arb
   logic       [ NUM_BANKS-1:0]                 lane_lossless;
 
   // Holding buffers, one for each bank
-  word_addr_t                                  hold_addr_r        [NUM_BANKS] [HOLD_DEPTH];
-  logic       [ WORD_BITS-1:0]                 hold_data_r        [NUM_BANKS] [HOLD_DEPTH];
-  logic       [HOLD_DEPTH-1:0]                 hold_valid_r       [NUM_BANKS];
-  logic       [HOLD_IDX_W-1:0]                 hold_head_r        [NUM_BANKS];
-  logic       [HOLD_IDX_W-1:0]                 hold_tail_r        [NUM_BANKS];
-  logic       [HOLD_CNT_W-1:0]                 hold_count_r       [NUM_BANKS];
+  hold_addr_t [ NUM_BANKS-1:0]                 hold_addr;
+  logic       [ NUM_BANKS-1:0][HOLD_DEPTH-1:0] hold_valid;
+  logic       [ NUM_BANKS-1:0][HOLD_DEPTH-1:0] hold_stay;
+  word_addr_t [ NUM_BANKS-1:0]                 hold_head_addr;
+  logic       [ NUM_BANKS-1:0][ WORD_BITS-1:0] hold_head_data;
   logic       [ NUM_BANKS-1:0]                 hold_room;
   logic       [ NUM_BANKS-1:0]                 hold_avail;
   logic       [ NUM_BANKS-1:0]                 hold_urgent;
   logic       [ NUM_PORTS-1:0]                 rd_held;
   logic       [ NUM_PORTS-1:0]                 wr_held;
-  logic       [HOLD_DEPTH-1:0]                 hold_stay          [NUM_BANKS];
   logic       [ NUM_PORTS-1:0]                 rd_held_r;
   logic       [ NUM_PORTS-1:0]                 rd_held_nxt;
   logic       [ NUM_PORTS-1:0]                 wr_held_r;
@@ -215,36 +222,19 @@ module kf_buf_arb
   // the spill placed at the tail at the next edge and both spill choices of
   // this cycle. The lanes select among the last two at the very end.
   always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      hold_stay[b] = hold_valid_r[b];
-      if (drain_r[b]) begin
-        hold_stay[b][hold_head_r[b]] = 1'b0;
-      end
-    end
-
     for (int p = 0; p < NUM_PORTS; p++) begin
       rd_held_stay[p] = 1'b0;
       wr_held_stay[p] = 1'b0;
       for (int b = 0; b < NUM_BANKS; b++) begin
-        for (int e = 0; e < HOLD_DEPTH; e++) begin
-          if (hold_stay[b][e] && rd_next_in_bank[b][p] && (hold_addr_r[b][e] == rd_next_addr[p]))
-          begin
-            rd_held_stay[p] = 1'b1;
-          end
-          if (hold_stay[b][e] && wr_next_in_bank[b][p] && (hold_addr_r[b][e] == wr_next_addr[p]))
-          begin
-            wr_held_stay[p] = 1'b1;
-          end
-        end
-        if (spill_r[b] && rd_next_in_bank[b][p] && (spill_addr_r[b] == rd_next_addr[p])) begin
-          rd_held_stay[p] = 1'b1;
-        end
-        if (spill_r[b] && wr_next_in_bank[b][p] && (spill_addr_r[b] == wr_next_addr[p])) begin
-          wr_held_stay[p] = 1'b1;
-        end
-        rd_first_hit[b][p]  = rd_next_in_bank[b][p] && (spill_first_addr[b] == rd_next_addr[p]);
+        rd_held_stay[p] = rd_held_stay[p] ||
+            (rd_next_in_bank[b][p] &&
+             held_word(hold_stay[b], hold_addr[b], spill_r[b], spill_addr_r[b], rd_next_addr[p]));
+        wr_held_stay[p] = wr_held_stay[p] ||
+            (wr_next_in_bank[b][p] &&
+             held_word(hold_stay[b], hold_addr[b], spill_r[b], spill_addr_r[b], wr_next_addr[p]));
+        rd_first_hit[b][p] = rd_next_in_bank[b][p] && (spill_first_addr[b] == rd_next_addr[p]);
         rd_second_hit[b][p] = rd_next_in_bank[b][p] && (spill_second_addr[b] == rd_next_addr[p]);
-        wr_first_hit[b][p]  = wr_next_in_bank[b][p] && (spill_first_addr[b] == wr_next_addr[p]);
+        wr_first_hit[b][p] = wr_next_in_bank[b][p] && (spill_first_addr[b] == wr_next_addr[p]);
         wr_second_hit[b][p] = wr_next_in_bank[b][p] && (spill_second_addr[b] == wr_next_addr[p]);
       end
     end
@@ -396,8 +386,6 @@ module kf_buf_arb
   // for a held word.
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      hold_room[b] = (hold_count_r[b] + HOLD_CNT_W'(spill_r[b])) < HOLD_CNT_W'(HOLD_DEPTH);
-      hold_avail[b] = hold_count_r[b] > HOLD_CNT_W'(drain_r[b]);
       hold_urgent[b] = !hold_room[b] || (|(i_rd_valid & rd_held & rd_in_bank[b]));
       drain_want[b] = hold_avail[b] && (hold_urgent[b] || !lane_lossless[b]);
       drain_go[b] = !keep[b] && drain_want[b];
@@ -508,7 +496,7 @@ module kf_buf_arb
       end else if (drain_r[b]) begin
         bank_en_nxt[b]   = 1'b1;
         bank_we_nxt[b]   = 1'b1;
-        bank_addr_nxt[b] = hold_addr_r[b][hold_head_r[b]];
+        bank_addr_nxt[b] = hold_head_addr[b];
       end else if (rd_go && (rd_go_bank == b[0])) begin
         bank_en_nxt[b]   = 1'b1;
         bank_addr_nxt[b] = word_addr(rd_sel.cell_id[BANK_IDX_W:1], rd_sel.word);
@@ -527,45 +515,35 @@ module kf_buf_arb
       if (slot_valid_r[b]) begin
         wdata_nxt[b] = wr_data[b];
       end else if (drain_r[b]) begin
-        wdata_nxt[b] = hold_data_r[b][hold_head_r[b]];
+        wdata_nxt[b] = hold_head_data[b];
       end else begin
         wdata_nxt[b] = wdata_r[b];
       end
     end
   end
 
-  // Holding buffers. A spill taken in the cycle before is written at the
+  // Holding buffers. A spill taken in the cycle before is placed at the
   // tail with its carrying lane's data, and a drain leaves the head.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        hold_valid_r[b] <= '0;
-        hold_head_r[b]  <= '0;
-        hold_tail_r[b]  <= '0;
-        hold_count_r[b] <= '0;
-      end
-    end else begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (spill_r[b]) begin
-          hold_valid_r[b][hold_tail_r[b]] <= 1'b1;
-          hold_tail_r[b] <= hold_tail_r[b] + 1'b1;
-        end
-        if (drain_r[b]) begin
-          hold_valid_r[b][hold_head_r[b]] <= 1'b0;
-          hold_head_r[b] <= hold_head_r[b] + 1'b1;
-        end
-        hold_count_r[b] <= hold_count_r[b] + HOLD_CNT_W'(spill_r[b]) - HOLD_CNT_W'(drain_r[b]);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (spill_r[b]) begin
-        hold_addr_r[b][hold_tail_r[b]] <= spill_addr_r[b];
-        hold_data_r[b][hold_tail_r[b]] <= wr_data[1-b];
-      end
-    end
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_hold
+    kf_buf_hold #(
+        .ADDR_W(WORD_ADDR_W),
+        .DATA_W(WORD_BITS),
+        .DEPTH (HOLD_DEPTH)
+    ) u_hold (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_push     (spill_r[b]),
+        .i_push_addr(spill_addr_r[b]),
+        .i_push_data(wr_data[1-b]),
+        .i_pop      (drain_r[b]),
+        .o_valid    (hold_valid[b]),
+        .o_stay     (hold_stay[b]),
+        .o_addr     (hold_addr[b]),
+        .o_head_addr(hold_head_addr[b]),
+        .o_head_data(hold_head_data[b]),
+        .o_room     (hold_room[b]),
+        .o_avail    (hold_avail[b])
+    );
   end
 
   always_ff @(posedge i_clk) begin
@@ -649,36 +627,24 @@ module kf_buf_arb
 
 `ifndef SYNTHESIS
   // Held words compared in the cycle of use
-  logic [NUM_PORTS-1:0] rd_held_check;
-  logic [NUM_PORTS-1:0] wr_held_check;
+  word_addr_t [NUM_PORTS-1:0] rd_req_addr;
+  word_addr_t [NUM_PORTS-1:0] wr_req_addr;
+  logic       [NUM_PORTS-1:0] rd_held_check;
+  logic       [NUM_PORTS-1:0] wr_held_check;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
+      rd_req_addr[p]   = word_addr(i_rd_req[p].cell_id[BANK_IDX_W:1], i_rd_req[p].word);
+      wr_req_addr[p]   = word_addr(i_wr_req[p].cell_id[BANK_IDX_W:1], i_wr_req[p].word);
       rd_held_check[p] = 1'b0;
       wr_held_check[p] = 1'b0;
       for (int b = 0; b < NUM_BANKS; b++) begin
-        if (spill_r[b] && rd_in_bank[b][p] && (spill_addr_r[b] == word_addr(
-                i_rd_req[p].cell_id[BANK_IDX_W:1], i_rd_req[p].word
-            ))) begin
-          rd_held_check[p] = 1'b1;
-        end
-        if (spill_r[b] && wr_in_bank[b][p] && (spill_addr_r[b] == word_addr(
-                i_wr_req[p].cell_id[BANK_IDX_W:1], i_wr_req[p].word
-            ))) begin
-          wr_held_check[p] = 1'b1;
-        end
-        for (int e = 0; e < HOLD_DEPTH; e++) begin
-          if (hold_valid_r[b][e] && rd_in_bank[b][p] && (hold_addr_r[b][e] == word_addr(
-                  i_rd_req[p].cell_id[BANK_IDX_W:1], i_rd_req[p].word
-              ))) begin
-            rd_held_check[p] = 1'b1;
-          end
-          if (hold_valid_r[b][e] && wr_in_bank[b][p] && (hold_addr_r[b][e] == word_addr(
-                  i_wr_req[p].cell_id[BANK_IDX_W:1], i_wr_req[p].word
-              ))) begin
-            wr_held_check[p] = 1'b1;
-          end
-        end
+        rd_held_check[p] = rd_held_check[p] ||
+            (rd_in_bank[b][p] &&
+             held_word(hold_valid[b], hold_addr[b], spill_r[b], spill_addr_r[b], rd_req_addr[p]));
+        wr_held_check[p] = wr_held_check[p] ||
+            (wr_in_bank[b][p] &&
+             held_word(hold_valid[b], hold_addr[b], spill_r[b], spill_addr_r[b], wr_req_addr[p]));
       end
     end
   end
@@ -755,17 +721,6 @@ module kf_buf_arb
     a_spill_lane_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) spill_go[b] |->
                      !wr_go[1-b] && ((spill_grant[b] & (wr_grant[b] | ~wr_lossless)) == '0));
-    a_hold_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     (hold_count_r[b] + HOLD_CNT_W'(spill_r[b])) <= HOLD_CNT_W'(HOLD_DEPTH));
-    a_drain_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_r[b] |->
-                     hold_valid_r[b][hold_head_r[b]]);
-    a_hold_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     hold_count_r[b] == HOLD_CNT_W'($countones(
-        hold_valid_r[b]
-    )));
   end
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_handshake
     a_rd_hold :

@@ -35,12 +35,12 @@ freecover: depth 16
 smtbmc bitwuzla
 
 [script]
-cells4: read_slang -DFORMAL -G NUM_CELLS=4 -G CHECKS=1 kf_tm_pkg.sv kf_fifo.sv kf_ram_1r1w.sv kf_ram_1p.sv kf_buf_rr.sv kf_buf_age.sv kf_buf_pick.sv kf_buf_req.sv kf_buf_arb.sv kf_buf_free.sv kf_buf_alloc.sv kf_buf_table.sv kf_buf_refcnt.sv kf_buf_free_eng.sv kf_buf_mgr.sv fv_buf.sv --top fv_buf
-counts4: read_slang -DFORMAL -G NUM_CELLS=4 -G CHECKS=2 kf_tm_pkg.sv kf_fifo.sv kf_ram_1r1w.sv kf_ram_1p.sv kf_buf_rr.sv kf_buf_age.sv kf_buf_pick.sv kf_buf_req.sv kf_buf_arb.sv kf_buf_free.sv kf_buf_alloc.sv kf_buf_table.sv kf_buf_refcnt.sv kf_buf_free_eng.sv kf_buf_mgr.sv fv_buf.sv --top fv_buf
-cover4: read_slang -DFORMAL -G NUM_CELLS=4 kf_tm_pkg.sv kf_fifo.sv kf_ram_1r1w.sv kf_ram_1p.sv kf_buf_rr.sv kf_buf_age.sv kf_buf_pick.sv kf_buf_req.sv kf_buf_arb.sv kf_buf_free.sv kf_buf_alloc.sv kf_buf_table.sv kf_buf_refcnt.sv kf_buf_free_eng.sv kf_buf_mgr.sv fv_buf.sv --top fv_buf
-cells8: read_slang -DFORMAL -G NUM_CELLS=8 -G CHECKS=1 kf_tm_pkg.sv kf_fifo.sv kf_ram_1r1w.sv kf_ram_1p.sv kf_buf_rr.sv kf_buf_age.sv kf_buf_pick.sv kf_buf_req.sv kf_buf_arb.sv kf_buf_free.sv kf_buf_alloc.sv kf_buf_table.sv kf_buf_refcnt.sv kf_buf_free_eng.sv kf_buf_mgr.sv fv_buf.sv --top fv_buf
-counts8: read_slang -DFORMAL -G NUM_CELLS=8 -G CHECKS=2 kf_tm_pkg.sv kf_fifo.sv kf_ram_1r1w.sv kf_ram_1p.sv kf_buf_rr.sv kf_buf_age.sv kf_buf_pick.sv kf_buf_req.sv kf_buf_arb.sv kf_buf_free.sv kf_buf_alloc.sv kf_buf_table.sv kf_buf_refcnt.sv kf_buf_free_eng.sv kf_buf_mgr.sv fv_buf.sv --top fv_buf
-cover8: read_slang -DFORMAL -G NUM_CELLS=8 kf_tm_pkg.sv kf_fifo.sv kf_ram_1r1w.sv kf_ram_1p.sv kf_buf_rr.sv kf_buf_age.sv kf_buf_pick.sv kf_buf_req.sv kf_buf_arb.sv kf_buf_free.sv kf_buf_alloc.sv kf_buf_table.sv kf_buf_refcnt.sv kf_buf_free_eng.sv kf_buf_mgr.sv fv_buf.sv --top fv_buf
+cells4: read_slang -DFORMAL -G NUM_CELLS=4 -G CHECKS=1 kf_tm_pkg.sv kf_fifo.sv kf_ram_1r1w.sv kf_ram_1p.sv kf_buf_rr.sv kf_buf_age.sv kf_buf_pick.sv kf_buf_req.sv kf_buf_hold.sv kf_buf_arb.sv kf_buf_free.sv kf_buf_alloc.sv kf_buf_table.sv kf_buf_refcnt.sv kf_buf_free_eng.sv kf_buf_mgr.sv fv_buf.sv --top fv_buf
+counts4: read_slang -DFORMAL -G NUM_CELLS=4 -G CHECKS=2 kf_tm_pkg.sv kf_fifo.sv kf_ram_1r1w.sv kf_ram_1p.sv kf_buf_rr.sv kf_buf_age.sv kf_buf_pick.sv kf_buf_req.sv kf_buf_hold.sv kf_buf_arb.sv kf_buf_free.sv kf_buf_alloc.sv kf_buf_table.sv kf_buf_refcnt.sv kf_buf_free_eng.sv kf_buf_mgr.sv fv_buf.sv --top fv_buf
+cover4: read_slang -DFORMAL -G NUM_CELLS=4 kf_tm_pkg.sv kf_fifo.sv kf_ram_1r1w.sv kf_ram_1p.sv kf_buf_rr.sv kf_buf_age.sv kf_buf_pick.sv kf_buf_req.sv kf_buf_hold.sv kf_buf_arb.sv kf_buf_free.sv kf_buf_alloc.sv kf_buf_table.sv kf_buf_refcnt.sv kf_buf_free_eng.sv kf_buf_mgr.sv fv_buf.sv --top fv_buf
+cells8: read_slang -DFORMAL -G NUM_CELLS=8 -G CHECKS=1 kf_tm_pkg.sv kf_fifo.sv kf_ram_1r1w.sv kf_ram_1p.sv kf_buf_rr.sv kf_buf_age.sv kf_buf_pick.sv kf_buf_req.sv kf_buf_hold.sv kf_buf_arb.sv kf_buf_free.sv kf_buf_alloc.sv kf_buf_table.sv kf_buf_refcnt.sv kf_buf_free_eng.sv kf_buf_mgr.sv fv_buf.sv --top fv_buf
+counts8: read_slang -DFORMAL -G NUM_CELLS=8 -G CHECKS=2 kf_tm_pkg.sv kf_fifo.sv kf_ram_1r1w.sv kf_ram_1p.sv kf_buf_rr.sv kf_buf_age.sv kf_buf_pick.sv kf_buf_req.sv kf_buf_hold.sv kf_buf_arb.sv kf_buf_free.sv kf_buf_alloc.sv kf_buf_table.sv kf_buf_refcnt.sv kf_buf_free_eng.sv kf_buf_mgr.sv fv_buf.sv --top fv_buf
+cover8: read_slang -DFORMAL -G NUM_CELLS=8 kf_tm_pkg.sv kf_fifo.sv kf_ram_1r1w.sv kf_ram_1p.sv kf_buf_rr.sv kf_buf_age.sv kf_buf_pick.sv kf_buf_req.sv kf_buf_hold.sv kf_buf_arb.sv kf_buf_free.sv kf_buf_alloc.sv kf_buf_table.sv kf_buf_refcnt.sv kf_buf_free_eng.sv kf_buf_mgr.sv fv_buf.sv --top fv_buf
 mgr: prep -top fv_buf
 refcnt: read_slang -DFORMAL -G NUM_CELLS=8 kf_tm_pkg.sv kf_ram_1r1w.sv kf_buf_rr.sv kf_buf_refcnt.sv fv_buf_refcnt.sv --top fv_buf_refcnt
 refcnt: prep -top fv_buf_refcnt
@@ -56,6 +56,7 @@ rtl/buf/kf_buf_rr.sv
 rtl/buf/kf_buf_age.sv
 rtl/buf/kf_buf_pick.sv
 rtl/buf/kf_buf_req.sv
+rtl/buf/kf_buf_hold.sv
 rtl/buf/kf_buf_arb.sv
 rtl/buf/kf_buf_free.sv
 rtl/buf/kf_buf_alloc.sv
