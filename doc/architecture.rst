@@ -285,11 +285,20 @@ write lane with its own select of the ten ports' data and its own data flop,
 and the select starts at the lane's grant flop rather than at the end of the
 pick. A word read goes from its pick straight into the bank request flops, so
 it uses its bank one cycle before a write picked in the same cycle would. The
-read data and its response flag then pass the per-bank capture flops and one
+read data and its response flag then pass the capture flops and one
 more flop after the bank select, which drives ``o_rd_data`` and ``o_rd_rsp``
 and should be placed at the output pins. The finish waits one cycle in a flop
 inside the reference counts before it enters their pipeline, so
 ``i_fin_valid`` reaches nothing else.
+
+The capture flops are inside the RAM wrapper. Each bank of 4,096 words of
+256 bits is built from two rows of four 2,048 x 64 macros, and the macros
+take 9.0 ns from clock to data at the slow corner. That leaves no room for
+the row select in front of a flop, so the banks set ``OUTPUT_REG`` on
+``kf_ram_1p``. Every macro output bit then drives a flop of its own (512 per
+bank), and the row select follows these flops together with the bank select
+in front of the output flop. The behavioral model of the wrapper adds the
+same flop, so simulation keeps the cycles of the macro build.
 
 The table gives the timing at the ports of ``kf_buf_mgr``, which the unit
 testbench holds the RTL to.

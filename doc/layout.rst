@@ -479,6 +479,12 @@ flops behind the write data select (-0.07 ns) and 2 are reset paths into
 changed unit has not been laid out, and at 88,029 cells it is past the size
 that the flow takes in one run here.
 
+The capture flops have since moved into the RAM wrapper, where every output
+bit of the eight macros of a bank drives a flop of its own and the row
+select follows them (see buffer manager timing in the microarchitecture
+note). The read response keeps its cycle. This version has not been taken
+through the flow, so there is no placement figure for it.
+
 Port clock latency after extraction
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

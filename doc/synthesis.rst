@@ -111,6 +111,9 @@ A macro keeps its read data until its next read, so the wrappers keep the
 contract of the behavioral model (read data the cycle after the read, held
 until the next read) by holding the row of the last read. For arrays split by
 address this row select is a flop followed by a mux behind the macro outputs.
+The cell buffer banks set ``OUTPUT_REG`` on ``kf_ram_1p``, which captures
+every macro output in a flop of its own and puts the row select after these
+flops, so their read data comes two cycles after the read on both builds.
 A read of the address written in the same cycle is undefined on the two-port
 macros, as it is in the contract.
 
@@ -153,7 +156,7 @@ macros, as it is in the contract.
 That is 70 macros in all. The macro names in the table drop the common
 ``RM_IHPSG13_`` prefix and the ``_c2_bm_bist`` suffix. The slow-corner Liberty
 gives 9.0 ns from clock to data for ``1P_2048x64``, which leaves about 3 ns for
-the row mux and the capture flop.
+the wire to the capture flop.
 
 Results
 -------

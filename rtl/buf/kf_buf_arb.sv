@@ -10,7 +10,8 @@
 // with no write of its own takes a second lossless write of the other bank
 // into that bank's holding buffer, which drains into the bank when the bank
 // has a free write slot, and reads of a held word wait until then. Read data
-// leaves through a flop after the bank select.
+// is captured behind each macro in the RAM wrapper and leaves through a flop
+// after the bank select.
 module kf_buf_arb
   import kf_tm_pkg::*;
 #(
@@ -199,7 +200,6 @@ module kf_buf_arb
   logic                                        bank_ram_r;
   logic                                        bank_out_r;
   logic                                        bank_cap_r;
-  logic       [ WORD_BITS-1:0]                 cap_r              [NUM_BANKS];
   logic       [ WORD_BITS-1:0]                 rd_data_r;
 
   always_comb begin
@@ -598,8 +598,9 @@ module kf_buf_arb
   // Banks
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     kf_ram_1p #(
-        .DEPTH(WORD_DEPTH),
-        .WIDTH(WORD_BITS)
+        .DEPTH     (WORD_DEPTH),
+        .WIDTH     (WORD_BITS),
+        .OUTPUT_REG(1'b1)
     ) u_ram (
         .i_clk  (i_clk),
         .i_en   (bank_en_r[b]),
@@ -609,17 +610,12 @@ module kf_buf_arb
         .i_wmask('1),
         .o_rdata(bank_rdata[b])
     );
-
-    // Each bank output has its own capture flop, so the macro drives no mux
-    always_ff @(posedge i_clk) begin
-      cap_r[b] <= bank_rdata[b];
-    end
   end
 
   // The bank select ends in a flop that drives the output. It should be
   // placed at the pins, because the unit's outputs cross a 4.2 mm die.
   always_ff @(posedge i_clk) begin
-    rd_data_r <= cap_r[bank_cap_r];
+    rd_data_r <= bank_rdata[bank_cap_r];
   end
 
   assign o_rd_rsp  = rsp_r;

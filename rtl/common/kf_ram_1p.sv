@@ -4,11 +4,14 @@
 // synthesis flow does that) every array over FLOP_MAX_BITS is built from IHP
 // SG13G2 single-port macros, tiled 64 bits wide and split by address into rows
 // of at most 2,048 words. Read data appears the cycle after the read and holds
-// until the next read, on both builds. A write changes only the bits set in
-// the write mask, which drives the macros' bit masks.
+// until the next read, on both builds. With OUTPUT_REG set it appears one
+// cycle later from flops that every macro output drives directly, and the row
+// select follows them. A write changes only the bits set in the write mask,
+// which drives the macros' bit masks.
 module kf_ram_1p #(
-    parameter int DEPTH = 1024,
-    parameter int WIDTH = 64
+    parameter int DEPTH      = 1024,
+    parameter int WIDTH      = 64,
+    parameter bit OUTPUT_REG = 1'b0
 ) (
     input  logic                     i_clk,
     input  logic                     i_en,
@@ -61,7 +64,21 @@ module kf_ram_1p #(
       end
     end
 
-    assign o_rdata = WIDTH'(row_rdata[read_row_r]);
+    if (OUTPUT_REG) begin : g_out_reg
+      // The macros' clock to data leaves no time for the row select in
+      // front of a flop, so every macro output is captured on its own.
+      logic [ROWS-1:0][TILES*TILE_W-1:0] row_rdata_r;
+      logic [ROW_W-1:0] out_row_r;
+
+      always_ff @(posedge i_clk) begin
+        row_rdata_r <= row_rdata;
+        out_row_r   <= read_row_r;
+      end
+
+      assign o_rdata = WIDTH'(row_rdata_r[out_row_r]);
+    end else begin : g_out_direct
+      assign o_rdata = WIDTH'(row_rdata[read_row_r]);
+    end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_rows
       logic row_en;
@@ -147,7 +164,17 @@ module kf_ram_1p #(
       end
     end
 
-    assign o_rdata = rdata_r;
+    if (OUTPUT_REG) begin : g_out_reg
+      logic [WIDTH-1:0] out_r;
+
+      always_ff @(posedge i_clk) begin
+        out_r <= rdata_r;
+      end
+
+      assign o_rdata = out_r;
+    end else begin : g_out_direct
+      assign o_rdata = rdata_r;
+    end
   end
 
 `ifndef SYNTHESIS
