@@ -167,6 +167,19 @@ Test plan
        every frame checked against the cycle in which the 1 Gb/s MAC asks for
        it; writes that leave a field below ``QUANTUM_MIN`` refused, with whole
        words and byte strobes
+   * - ``test_mixed_rate.py``
+     - egress MACs at 1 Gb/s and at the full AXI rate on different ports, on
+       fixed seeds. Each round ends up to ten lossless frames in one cycle,
+       on idle full-rate ports (nine of them against one busy 1 Gb/s port in
+       two runs), on multicast groups and on busy 1 Gb/s ports in mid-frame,
+       with best-effort load and multicast on every port, pause on
+       best-effort priorities that falls and rises while a 1 Gb/s port is in
+       mid-frame, VLAN edits, PRP and HSR. Besides the testbench's gap check,
+       the test walks every 1 Gb/s line as the MAC does and fails a frame
+       that ends later than its line time. Target 4 is measured as in
+       ``test_latency_random.py``. One more run resets the block while three
+       1 Gb/s ports are in mid-frame and seven full-rate ports read lossless
+       frames, and checks a round before and after the reset
    * - ``test_mode.py``
      - ``RED_CTRL.MODE`` written in each cycle of the passage of edge frames
        and redundant copies, for all six changes, with and without the

@@ -176,7 +176,9 @@ column is the requirement.
   maximum-size frame (`test_busy_port_lossless_reads`). In the random
   latency rounds some frames on busy 1 Gb/s ports, lossless ones included,
   take up to 247 cycles longer than their line time because `tvalid` falls
-  inside them. No test checks this.
+  inside them. The testbench fails a run on every such gap at a 1 Gb/s MAC,
+  and `test_mixed_rate.py` puts 1 Gb/s ports beside full-rate lossless
+  readers to find them.
 - Target 4 is missed on idle ports. When ten 65-byte lossless frames end in
   one cycle with their cells in one bank, two of them copies of one redundant
   GOOSE frame from the interlinks, and every port sent a best-effort frame
