@@ -136,9 +136,14 @@ class Bench:
 
     # run and replay
 
-    def run(self, max_cycles=None):
+    def run(self, max_cycles=None, keep_errors=False):
+        """Run and replay. With keep_errors, testbench errors that leave a whole log (an
+        underrun among them) become problems, so the test's own checks still run."""
         self.stim.end()
-        self.log = kftm_sim.run(self.stim, self.name, seed=self.seed, max_cycles=max_cycles)
+        self.log = kftm_sim.run(self.stim, self.name, seed=self.seed, max_cycles=max_cycles,
+                                clean=not keep_errors)
+        if keep_errors:
+            self.problems.extend(kftm_sim.port_rule_problems(self.log))
         self.replay()
         return self.log
 

@@ -457,7 +457,7 @@ def run_rounds(bench, scenario, seed):
     bench.sync()
     bench.drain()
     read_counters(bench, builder)
-    bench.run()
+    bench.run(keep_errors=True)
     return builder
 
 
@@ -688,7 +688,7 @@ def lock_step_run(bench, mode, rounds, **ports):
     bench.sync()
     bench.drain()
     read_counters(bench, builder)
-    bench.run()
+    bench.run(keep_errors=True)
     return builder
 
 

@@ -266,14 +266,6 @@ def setup(bench, rng, mode, line_count, edits=True):
     return builder
 
 
-def run_unclean(bench):
-    """Run and replay, with the testbench's own errors (underruns among them) kept as
-    problems, so the checks below still run and report."""
-    bench.stim.end()
-    bench.log = sim.run(bench.stim, bench.name, seed=bench.seed, clean=False)
-    bench.problems.extend(sim.port_rule_problems(bench.log))
-
-
 def underrun_errors(log):
     return [error for error in log.errors if "underrun" in error]
 
@@ -346,8 +338,7 @@ def test_mixed_rate_random(bench, run):
     bench.sync()
     bench.drain()
     read_counters(bench, builder)
-    run_unclean(bench)
-    bench.replay()
+    bench.run(keep_errors=True)
 
     check_rounds(bench, builder, f"mixed_{run}")
     check_drop_dup(bench, builder)
@@ -390,7 +381,9 @@ def test_mixed_rate_reset(bench):
     bench.sync()
     bench.drain()
     read_counters(bench, builder)
-    run_unclean(bench)
+    bench.stim.end()
+    bench.log = sim.run(bench.stim, bench.name, seed=bench.seed, clean=False)
+    bench.problems.extend(sim.port_rule_problems(bench.log))
 
     log = bench.log
     reset = log.resets[1]
