@@ -5,16 +5,20 @@
 // flop, in the cycle after the pick, or for a frame that looks up the table,
 // in the cycle after the table took the lookup. Until then the port holds the
 // descriptor, so a lossless pick can take the place of a best-effort frame
-// that is still waiting for the table. A frame that will post an own entry
-// is not picked while the pipeline holds no credit for the table's own post
-// FIFO, and it keeps its age while it waits.
+// that is still waiting for the table. An edge frame that will post an own
+// entry and finds no credit for the table's own post FIFO is parked with its
+// age, and so are the later frames of its port, which frees the port for the
+// next descriptor. A lossless frame that goes to no interlink passes the
+// parked frames when none is lossless or of its class, and any other
+// lossless frame behind them lends its priority to the head of the park.
 module kf_eof_merge
   import kf_tm_pkg::*;
 #(
     /* verilator lint_off VARHIDDEN */
     // The port count is a parameter so reduced builds can shrink it
-    parameter int NUM_PORTS = kf_tm_pkg::NUM_PORTS
+    parameter int NUM_PORTS  = kf_tm_pkg::NUM_PORTS,
     /* verilator lint_on VARHIDDEN */
+    parameter int PARK_DEPTH = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -34,6 +38,7 @@ module kf_eof_merge
     output logic  o_take_valid,
     output logic  o_take_lookup,
     output logic  o_take_post,
+    output logic  o_take_urgent,
     output desc_t o_take_desc
 );
 
@@ -45,31 +50,45 @@ module kf_eof_merge
 
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [NUM_PORTS-1:0][NUM_PORTS-1:0] matrix_t;
+  typedef logic [NUM_CLASSES-1:0] class_mask_t;
 
-  logic    [NUM_PORTS-1:0]                ready_r;
-  logic    [NUM_PORTS-1:0]                ready_nxt;
-  logic    [NUM_PORTS-1:0]                waiting_r;
-  logic    [NUM_PORTS-1:0]                waiting_nxt;
-  logic    [NUM_PORTS-1:0][NUM_PORTS-1:0] older_r;
-  logic    [NUM_PORTS-1:0][NUM_PORTS-1:0] older_nxt;
-  matrix_t                                ahead_r;
-  matrix_t                                ahead_nxt;
+  logic        [NUM_PORTS-1:0]                ready_r;
+  logic        [NUM_PORTS-1:0]                ready_nxt;
+  logic        [NUM_PORTS-1:0]                waiting_r;
+  logic        [NUM_PORTS-1:0]                waiting_nxt;
+  logic        [NUM_PORTS-1:0][NUM_PORTS-1:0] older_r;
+  logic        [NUM_PORTS-1:0][NUM_PORTS-1:0] older_nxt;
+  matrix_t                                    ahead_r;
+  matrix_t                                    ahead_nxt;
 
-  logic    [NUM_PORTS-1:0]                offered;
-  logic    [NUM_PORTS-1:0]                post;
-  logic    [NUM_PORTS-1:0]                eligible;
-  logic    [NUM_PORTS-1:0]                arrive;
-  logic    [NUM_PORTS-1:0]                lookup;
-  logic    [NUM_PORTS-1:0]                lossless;
-  logic    [NUM_PORTS-1:0]                eligible_lossless;
-  logic                                   any_lossless;
-  logic                                   take_allowed;
-  logic    [NUM_PORTS-1:0]                choice;
-  logic    [NUM_PORTS-1:0]                choice_any;
-  logic    [NUM_PORTS-1:0]                choice_lossless;
-  logic    [NUM_PORTS-1:0]                grant;
-  matrix_t                                beats;
-  logic    [   DESC_W-1:0]                take_bits;
+  logic        [NUM_PORTS-1:0]                offered;
+  logic        [NUM_PORTS-1:0]                post;
+  logic        [NUM_PORTS-1:0]                eligible;
+  logic        [NUM_PORTS-1:0]                arrive;
+  logic        [NUM_PORTS-1:0]                lookup;
+  logic        [NUM_PORTS-1:0]                lossless;
+  logic        [NUM_PORTS-1:0]                urgent;
+  logic        [NUM_PORTS-1:0]                eligible_lossless;
+  logic        [NUM_PORTS-1:0]                present;
+  logic        [NUM_PORTS-1:0]                passes;
+  logic        [NUM_PORTS-1:0]                from_park;
+  logic        [NUM_PORTS-1:0]                push;
+  logic        [NUM_PORTS-1:0]                pop;
+  logic        [NUM_PORTS-1:0]                parked;
+  logic        [NUM_PORTS-1:0]                park_full;
+  logic        [NUM_PORTS-1:0]                park_lossless;
+  logic        [NUM_PORTS-1:0]                park_head_post;
+  desc_t       [NUM_PORTS-1:0]                park_head;
+  class_mask_t [NUM_PORTS-1:0]                park_classes;
+  desc_t       [NUM_PORTS-1:0]                candidate;
+  logic                                       any_lossless;
+  logic                                       take_allowed;
+  logic        [NUM_PORTS-1:0]                choice;
+  logic        [NUM_PORTS-1:0]                choice_any;
+  logic        [NUM_PORTS-1:0]                choice_lossless;
+  logic        [NUM_PORTS-1:0]                grant;
+  matrix_t                                    beats;
+  logic        [   DESC_W-1:0]                take_bits;
 
   // Round-robin position of port i behind the last port taken
   function automatic index_t rr_rank(input index_t port, input index_t last);
@@ -97,16 +116,71 @@ module kf_eof_merge
     end
   end
 
+  // Parks of the edge ports
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_parks
+    if (p < LINK_A) begin : g_edge
+      kf_eof_park #(
+          .DEPTH(PARK_DEPTH)
+      ) u_park (
+          .i_clk      (i_clk),
+          .i_rst_n    (i_rst_n),
+          .i_push     (push[p]),
+          .i_push_post(post[p]),
+          .i_push_desc(i_desc[p]),
+          .i_pop      (pop[p]),
+          .o_valid    (parked[p]),
+          .o_full     (park_full[p]),
+          .o_head_post(park_head_post[p]),
+          .o_head_desc(park_head[p]),
+          .o_lossless (park_lossless[p]),
+          .o_classes  (park_classes[p])
+      );
+    end else begin : g_link
+      assign parked[p]         = 1'b0;
+      assign park_full[p]      = 1'b0;
+      assign park_head_post[p] = 1'b0;
+      assign park_head[p]      = '0;
+      assign park_lossless[p]  = 1'b0;
+      assign park_classes[p]   = '0;
+    end
+  end
+
+  // Candidate of each port
+  // A port offers its park head, or its descriptor when nothing is parked or
+  // when the descriptor may pass the parked frames. A passing frame goes to
+  // no interlink, so it neither posts nor takes a sequence number, and the
+  // numbers of one port stay in arrival order. A park head with a lossless
+  // frame behind it that cannot pass competes as lossless.
+  always_comb begin
+    offered = i_desc_valid & ~ready_r & ~i_held;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      passes[p] = parked[p] && offered[p] && lossless[p] && !park_lossless[p] &&
+          ((i_desc[p].dest & LINK_MASK) == '0) && !park_classes[p][i_desc[p].tclass];
+      from_park[p] = parked[p] && !passes[p];
+      if (from_park[p]) begin
+        eligible[p] = !park_head_post[p] || i_post_credit;
+        urgent[p] = park_lossless[p] || (offered[p] && lossless[p]);
+        candidate[p] = park_head[p];
+      end else begin
+        eligible[p] = offered[p] && !(post[p] && !i_post_credit);
+        urgent[p] = lossless[p];
+        candidate[p] = i_desc[p];
+      end
+      push[p] = (p < LINK_A) && offered[p] && !park_full[p] && !passes[p] &&
+          (parked[p] || (post[p] && !i_post_credit));
+    end
+    present = parked | offered;
+  end
+
   // Arrival order
-  // A descriptor is still offered while its port sees the ready, and while
-  // its lookup waits in the take register, so it is masked then. A
-  // descriptor that appears this cycle is younger than every one already
+  // A port's age is the age of its oldest frame, parked or offered. A
+  // descriptor is still offered while its port sees the ready, and while its
+  // lookup waits in the take register, so it is masked then. A frame that
+  // becomes its port's oldest this cycle is younger than every one already
   // waiting. The updated matrix is used at once, so a new arrival competes in
   // its first cycle.
   always_comb begin
-    offered  = i_desc_valid & ~ready_r & ~i_held;
-    eligible = offered & ~(post &{NUM_PORTS{!i_post_credit}});
-    arrive   = offered & ~waiting_r;
+    arrive = present & ~waiting_r;
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int j = 0; j < NUM_PORTS; j++) begin
         if (i == j) begin
@@ -135,7 +209,7 @@ module kf_eof_merge
       end
     end
 
-    eligible_lossless = eligible & lossless;
+    eligible_lossless = eligible & urgent;
     for (int i = 0; i < NUM_PORTS; i++) begin
       choice_any[i]      = eligible[i];
       choice_lossless[i] = eligible_lossless[i];
@@ -160,16 +234,18 @@ module kf_eof_merge
     o_take_lookup = 1'b0;
     o_take_post   = 1'b0;
     for (int i = 0; i < NUM_PORTS; i++) begin
-      take_bits     = take_bits | ({DESC_W{choice[i]}} & i_desc[i]);
-      o_take_lookup = o_take_lookup | (choice[i] && lookup[i]);
-      o_take_post   = o_take_post | (choice[i] && post[i]);
+      take_bits     = take_bits | ({DESC_W{choice[i]}} & candidate[i]);
+      o_take_lookup = o_take_lookup | (choice[i] && !from_park[i] && lookup[i]);
+      o_take_post   = o_take_post | (choice[i] && (from_park[i] ? park_head_post[i] : post[i]));
     end
-    o_take_valid = (eligible != '0) && take_allowed;
-    o_take_desc  = desc_t'(take_bits);
-    waiting_nxt  = offered & ~grant;
-    ready_nxt    = (grant & ~lookup) | i_release;
+    o_take_valid  = (eligible != '0) && take_allowed;
+    o_take_urgent = any_lossless;
+    o_take_desc   = desc_t'(take_bits);
+    pop           = grant & from_park;
+    waiting_nxt   = present & ~(grant & ~passes);
+    ready_nxt     = (grant & ~from_park & ~lookup) | i_release | push;
 
-    ahead_nxt    = ahead_r;
+    ahead_nxt     = ahead_r;
     for (int i = 0; i < NUM_PORTS; i++) begin
       if (grant[i]) begin
         ahead_nxt = tie_order(index_t'(i));
@@ -211,14 +287,113 @@ module kf_eof_merge
   a_take_fin_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_take_valid |-> i_fin_ready);
 
-  // Only a lossless pick may take the place of a waiting lookup
+  // Only a lossless pick, or a park head ahead of one, may take the place of
+  // a waiting lookup
   a_take_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_take_valid |-> (i_take_ready || (i_take_ready_lossless && o_take_desc.lossless)));
+                   o_take_valid |-> (i_take_ready || (i_take_ready_lossless && o_take_urgent)));
 
   a_lossless_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (o_take_valid && !o_take_desc.lossless) |-> ((eligible & lossless) == '0));
+                   (o_take_valid && !o_take_urgent) |-> ((eligible & urgent) == '0));
+
+  a_lossless_urgent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (o_take_valid && o_take_desc.lossless) |-> o_take_urgent);
+
+  a_park_edge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (push & LINK_MASK) == '0);
+
+  // A frame that passes the park is lossless and goes to no interlink
+  a_pass_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (o_take_valid && ((grant & parked & ~from_park) != '0)) |->
+                   (o_take_desc.lossless && ((o_take_desc.dest & LINK_MASK) == '0)));
+
+  // Order of each edge port
+  // Every descriptor a port hands over gets the next tag of that port, and a
+  // parked frame keeps its tag in a queue beside the park. Picks of one port
+  // must rise in tag within a class and among the frames bound for an
+  // interlink, and no pick may pass a parked lossless frame.
+  int unsigned handed_r         [NUM_PORTS];
+  int unsigned park_tag         [NUM_PORTS] [          $];
+  logic        park_tag_lossless[NUM_PORTS] [          $];
+  int unsigned class_next_r     [NUM_PORTS] [NUM_CLASSES];
+  int unsigned link_next_r      [NUM_PORTS];
+  int unsigned lossless_tag     [NUM_PORTS];
+  logic        pick_edge;
+  index_t      pick_port;
+  int unsigned pick_tag;
+
+  always_comb begin
+    pick_edge = 1'b0;
+    pick_port = '0;
+    pick_tag  = 0;
+    for (int p = 0; p < LINK_A; p++) begin
+      lossless_tag[p] = '1;
+      for (int k = park_tag[p].size() - 1; k >= 0; k--) begin
+        if (park_tag_lossless[p][k]) begin
+          lossless_tag[p] = park_tag[p][k];
+        end
+      end
+      if (grant[p]) begin
+        pick_edge = 1'b1;
+        pick_port = index_t'(p);
+        pick_tag  = (from_park[p] && (park_tag[p].size() != 0)) ? park_tag[p][0] : handed_r[p];
+      end
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        handed_r[p]    <= 0;
+        link_next_r[p] <= 0;
+        park_tag[p].delete();
+        park_tag_lossless[p].delete();
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          class_next_r[p][c] <= 0;
+        end
+      end
+    end else begin
+      for (int p = 0; p < LINK_A; p++) begin
+        if (pop[p]) begin
+          void'(park_tag[p].pop_front());
+          void'(park_tag_lossless[p].pop_front());
+        end
+        if (push[p]) begin
+          park_tag[p].push_back(handed_r[p]);
+          park_tag_lossless[p].push_back(lossless[p]);
+        end
+        if (ready_r[p] && i_desc_valid[p]) begin
+          handed_r[p] <= handed_r[p] + 1;
+        end
+      end
+      if (pick_edge) begin
+        class_next_r[pick_port][o_take_desc.tclass] <= pick_tag + 1;
+        if ((o_take_desc.dest & LINK_MASK) != '0) begin
+          link_next_r[pick_port] <= pick_tag + 1;
+        end
+      end
+    end
+  end
+
+  a_park_tags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (pick_edge && from_park[pick_port]) |-> (park_tag[pick_port].size() != 0));
+
+  a_class_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   pick_edge |-> (pick_tag >= class_next_r[pick_port][o_take_desc.tclass]));
+
+  a_link_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (pick_edge && ((o_take_desc.dest & LINK_MASK) != '0)) |->
+                   (pick_tag >= link_next_r[pick_port]));
+
+  a_lossless_not_passed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   pick_edge |-> (pick_tag <= lossless_tag[pick_port]));
 
   a_release_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_release & ~i_held) == '0);

@@ -96,6 +96,7 @@ module kf_eof_pipe
   logic                         pick_valid;
   logic                         pick_lookup;
   logic                         pick_post;
+  logic                         pick_urgent;
   desc_t                        pick_desc;
   logic                         take_valid_r;
   logic                         take_valid_nxt;
@@ -169,6 +170,7 @@ module kf_eof_pipe
       .o_take_valid         (pick_valid),
       .o_take_lookup        (pick_lookup),
       .o_take_post          (pick_post),
+      .o_take_urgent        (pick_urgent),
       .o_take_desc          (pick_desc)
   );
 
@@ -176,8 +178,8 @@ module kf_eof_pipe
   // A lookup waits here for the table, which takes it only while ready, so
   // the valid is the one output gated by an input. Every other pick leaves in
   // the next cycle. The port of a waiting lookup still holds its descriptor,
-  // so a lossless pick may overwrite a best-effort one, which then competes
-  // in the merge again.
+  // so a lossless pick, or a park head that a lossless frame waits behind,
+  // may overwrite a best-effort one, which then competes in the merge again.
   always_comb begin
     take_wait           = take_valid_r && take_r.lookup;
     take_leave          = take_valid_r && (!take_r.lookup || i_lkp_ready);
@@ -451,11 +453,11 @@ module kf_eof_pipe
       take_r
   ))));
 
-  // Only a lossless pick overwrites a waiting lookup, and only a best-effort one
+  // Only an urgent pick overwrites a waiting lookup, and only a best-effort one
   a_take_overwrite :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (take_valid_r && !take_leave && pick_valid) |->
-                   (take_wait && !take_r.desc.lossless && pick_desc.lossless));
+                   (take_wait && !take_r.desc.lossless && pick_urgent));
 
   a_kept_stored :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_enq_valid |-> o_fin_valid);
