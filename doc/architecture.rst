@@ -82,7 +82,7 @@ Path of a frame
    pipeline holds a credit for the table's own post FIFO. The credit is spent
    at the pick and comes back when the table pops the post, or at the
    decision when the frame is not kept for an interlink. Without a credit the
-   frame waits at its port with its age kept, and other frames are picked.
+   frame is parked (see Own post waits below), and other frames are picked.
    From the take register every descriptor follows the same
    fixed-length pipe of ``DDT_LKP_LAT + 2`` cycles, so no frame overtakes
    another once it has left the take register. Admission decides per
@@ -104,6 +104,58 @@ Path of a frame
    back the last word of the short frames sent meanwhile, and the MAC saw a
    gap inside the frame. The last release brings the count to zero and the free
    engine walks the chain back onto the free lists.
+
+Own post waits
+~~~~~~~~~~~~~~
+
+The credits cannot be made to last. The table issues an operation every
+second cycle and keeps one slot in four for its sweep, so lookups and posts
+together get at most three slots in eight cycles (0.375 a cycle), lookups
+first. A 60-byte frame takes 15 cycles at the full stream rate, so seven edge
+ports sending such frames to the ring bring 0.47 posts a cycle and eight
+bring 0.53, more than the table could take even without the sweep. With
+seven ports the backlog grows by about 1.4 posts a round of 15 cycles,
+whatever the depth of the post FIFO. Frames therefore have to wait for
+credits, and we keep the lossless frames behind them moving instead.
+
+Each edge port has a park (``kf_eof_park``) in the merge, a queue of four
+descriptors with its head in flops. A frame that would post finds no credit,
+so it moves into the park with its age, and the port gets its ready and hands
+over the next descriptor. From then on every descriptor of that port goes
+into the park behind it, whatever it is, until the park is empty again. The
+head of the park competes in the merge in place of the port, and a parked
+frame that posts still needs a credit. The age matrix keeps one age per port,
+that of its oldest frame, parked or not. A frame that becomes its port's
+oldest when the head leaves is younger than every frame already waiting, as
+a new descriptor is.
+
+The descriptor at the port passes the park when it is lossless, goes to no
+interlink, and no parked frame is lossless or of its class. It then competes
+as the port's frame with the park's age, while the park stays as it is. Such
+a frame never shares a queue with a parked frame, and it takes no sequence
+number and posts nothing, so the frames of one port keep their order within
+a class, and the numbers of one port keep the arrival order. Any other
+lossless frame, parked or at the port, waits its turn. The park head then
+competes as lossless, so that it gets the next credit and the lossless frame
+behind it follows a few cycles later. Like a lossless pick, a promoted head
+may take the place of a best-effort lookup that waits in the take register.
+Lossless frames in the same cycle go by age as before, and a head promoted
+this way counts as one of them.
+
+For example, seven edge ports send twelve rounds of 60-byte frames to the
+ring at the full stream rate, and port 0 follows with a GOOSE frame to idle
+port 7. When the GOOSE descriptor arrives, the last frames of port 0 are
+parked, and it passes them in the next pick, leaving port 7 23 cycles after
+its last byte, as it does with no load. If the GOOSE frame also goes to the
+ring, it is parked behind them, the head is promoted, and the parked frames
+take the next credits one after another, so the GOOSE frame leaves port 7
+after 30 cycles.
+
+The park only helps while it holds every frame of its port that is ahead of
+the lossless one. A burst long enough to fill it leaves the rest of the
+port's frames in the ingress port, where the merge cannot see them, and a
+lossless frame among them waits for the park to drain by age. Four entries
+of 134 bits for each of the eight edge ports come to about 4,300 flops.
 
 Redundancy mode of a frame
 --------------------------

@@ -348,14 +348,17 @@ leaves the other copy free to be delivered.
   ``OWN_REMOVED``. Every such frame posts exactly one entry, and no post is
   lost, whatever the traffic. The posts queue for the table in 8 entries,
   and an edge frame in HSR mode with an interlink among its destinations is
-  taken from its port only while that queue has room for it and for every
-  post still ahead of it. Otherwise the frame waits at its port, and frames
-  of other ports that post nothing are taken ahead of it, lossless frames
-  first. Frames of one port are never reordered. Such frames also wait
-  through the table clear after reset. While the queue has room, no frame
-  waits for it. The queue drains one post per free table slot, so eight
-  frames ending in the same cycle with the queue empty never wait, and a
-  longer burst at the full stream rate can.
+  taken into the frame pipeline only while that queue has room for it and
+  for every post still ahead of it. Otherwise the frame waits, and frames of
+  other ports are taken ahead of it. Such frames also wait through the table
+  clear after reset. While the queue has room, no frame waits for it. The
+  queue drains one post per free table slot, so eight frames ending in the
+  same cycle with the queue empty never wait, and a longer burst at the full
+  stream rate can. No queue depth would avoid the wait, because the table
+  takes at most three operations in eight cycles, lookups first, while
+  seven edge ports sending 60-byte frames at the full stream rate bring
+  seven posts in fifteen cycles. What the later frames of the waiting
+  frame's port do is given in Order and meetings.
 * **Aging.** A tick occurs every ``DDT_TICK`` cycles. A new ``DDT_TICK`` value
   may apply to the tick period in progress or from the next one. The table is
   swept for expired entries, one row at a time, so that every row is visited
@@ -406,10 +409,11 @@ Sequence numbers and hold-off
 The block has one 16-bit sequence counter, reset to 0. Every edge frame
 without a redundancy header that is kept for at least one interlink in PRP or
 HSR mode takes the current value and the counter increments, wrapping from
-0xFFFF to 0. An edge frame that already carries a header keeps its own number,
-takes none from the counter, and its own-frame entry uses the number it
-carries. Both interlinks send the
-frame with the same number. ``NODE_SEQ`` shows the counter.
+0xFFFF to 0. The frames of one ingress port take their numbers in the order
+their last beats arrived. An edge frame that already carries a header keeps
+its own number, takes none from the counter, and its own-frame entry uses the
+number it carries. Both interlinks send the frame with the same number.
+``NODE_SEQ`` shows the counter.
 
 After a reset our sequence numbers start again at 0, while peers may still
 hold entries for our old numbers. So in PRP and HSR mode, for ``HOLDOFF`` ticks
@@ -596,9 +600,23 @@ Order and meetings
        (ingress) or is taken from a queue (egress). Global classification
        settings written during a frame's first 24 bytes may or may not apply
        to it
+   * - Frames of one edge port behind a frame that waits for room in the
+       own post queue (Duplicate discard)
+     - Up to four frames of the port, the waiting one first, wait inside
+       the pipeline in the order of their last beats, and the port hands
+       over its next frame. That frame is taken ahead of them only when it
+       is lossless, goes to no interlink, and none of the waiting frames is
+       lossless or of its class. Any other frame waits behind them, and
+       while a lossless frame is among them or waits behind them, the
+       oldest of them is served as a lossless frame. For example, a GOOSE
+       frame from port 0 to port 7 is taken at once, ahead of port 0's
+       waiting best-effort frames for the ring, while a GOOSE frame to
+       port 7 and the ring is taken after them, and each of them is served
+       as lossless
    * - Two lossless frames ending in the same cycle
      - Served one per cycle through the pipeline, lossless before best
-       effort
+       effort. A frame served as lossless for the frame behind it (see
+       above) counts as lossless here
    * - A lossless frame and a best-effort redundant frame that waits for its
        duplicate discard lookup
      - The lossless frame goes first, and the best-effort frame waits for a
