@@ -154,8 +154,16 @@ after 30 cycles.
 The park only helps while it holds every frame of its port that is ahead of
 the lossless one. A burst long enough to fill it leaves the rest of the
 port's frames in the ingress port, where the merge cannot see them, and a
-lossless frame among them waits for the park to drain by age. Four entries
+lossless frame among them waits for the park to drain by age. Thirty rounds
+in the example above do that, and the GOOSE frame then leaves port 7 up to
+47 cycles after its last byte, 59 when it also goes to the ring. Four entries
 of 134 bits for each of the eight edge ports come to about 4,300 flops.
+
+In simulation the merge tags every descriptor a port hands over with the
+port's next number, and a queue beside each park keeps the tags of its
+frames. Assertions check that the picks of one port rise in tag within a
+class and among the frames bound for an interlink, and that no pick passes
+a parked lossless frame.
 
 Redundancy mode of a frame
 --------------------------

@@ -117,6 +117,7 @@ column is the requirement.
 | Line rate with every quantum at `QUANTUM_MIN` (1,024 bytes), ten ports, 64- and 1,518-byte frames over six best-effort classes, egress ports taking in step or freely, and 1,533-byte frames of one class | no loss | 1.0000 Gb/s on every egress port in all four runs, no ingress stall; 390 frames per run checked against a 1 Gb/s MAC's first-beat deadline, none late, 100 to 160 of them after a take that needed two round-robin passes | `make test` (`test_quantum.py`) |
 | Duplicate discard with the table 75% occupied | no duplicate, no false discard | 3,072 live entries, 3,000 second copies: 0 duplicates, 0 false discards, 0 stash overflows | `make test` (`tb_ddt`, `test_occupancy`) |
 | Lossless frame to an idle port, last byte in to first byte out | 40 cycles | 23 to 27 cycles; 24 in the plan's worst case (redundant GOOSE to nine ports meeting nine best-effort frame ends) | `make test` (`test_idle_port_latency`, `test_worst_case_latency`) |
+| GOOSE frame to idle port 7 behind frames of its port that wait for own post credits: seven edge ports send 9, 12 or 30 rounds of 60-byte frames to the interlinks at the full stream rate in HSR mode | 40 cycles | 23 cycles to port 7 alone and 30 to port 7 and the ring after 9 and 12 rounds. Not met after 30 rounds: 47 and 59 cycles | `make test` (`test_lossless_behind_post_wait`) |
 | Lossless frame to a busy port | one maximum-size frame | 377 cycles, limit 426 | `make test` (`test_busy_port_latency`) |
 | Lossless frame to an idle port, ten 65-byte lossless frames ending in one cycle while eight busy ports pick their next frames together | 40 cycles | first cells split over both banks: 28 to 35 cycles to idle port 1 over the nine sources, 35 to port 0. All ten first cells in one bank: 28 to 40 cycles to idle port 1, 28 to 40 to port 0, over both banks and the nine sources | `make test` (`test_idle_port_pick_collision`, `test_idle_port_pick_collision_one_bank`) |
 | Lossless frames on random rounds: up to ten ending in one cycle, all in one bank or spread, 60 to 1,522 bytes, multicast GOOSE, copies of redundant frames, best-effort load on every port, pause on best-effort priorities, off, PRP, HSR and both in turn, register writes in flight; 12 runs of 20 rounds | 40 cycles to an idle port, one maximum-size frame (1,038 cycles) to a busy port | 31 to 37 cycles to idle ports, 725 to 946 to busy ports | `make test` (`test_lossless_latency_random`) |
@@ -237,13 +238,23 @@ column is the requirement.
   eight edge ports sending 60-byte frames to the interlinks at the full
   stream rate, ingress stalls for up to 23 cycles per port
   (`test_own.py::test_own_post_burst[full]`).
-- Target 4 is missed at the full stream rate behind such a wait. When seven
-  edge ports send nine or more rounds of 60-byte frames to the interlinks in
-  HSR mode, a GOOSE frame that follows on one of them waits behind its
-  port's frame for the ring and leaves an idle port up to 46 cycles (nine
-  rounds) or 57 cycles (twelve rounds) after its last byte, against 40. The
-  same load in PRP mode, or at line rate, gives 23 cycles
-  (`test_own_load.py::test_lossless_behind_post_wait`).
+- Target 4 is missed behind a long own-post wait. Frames that wait for a
+  post credit wait in a four-entry park per edge port, which a lossless
+  frame for the edge ports passes and which serves its head as lossless
+  for any other lossless frame behind it. When seven edge ports send thirty
+  rounds of 60-byte frames to the interlinks at the full stream rate in HSR
+  mode, more than four frames of a port wait, the GOOSE frame that follows
+  stays in the ingress port where the merge cannot see it, and it leaves
+  idle port 7 up to 47 cycles after its last byte (59 when it also goes to
+  the ring), against 40 (`test_own_load.py::test_lossless_behind_post_wait`).
+  The same test run outside the suite at 16, 20 and 24 rounds met the
+  target (at most 37 cycles), and at 27 rounds only the GOOSE frame to the
+  ring missed it (48 cycles). The table cannot
+  take posts at that rate whatever the credit count (microarchitecture
+  note, Own post waits).
+- The parks add about 4,300 flops to `kf_eof_pipe`, and an eligibility
+  term and a two-way select ahead of its merge select. The unit has not
+  been synthesized or laid out with them.
 - The word arbiter of the buffer manager has 77,715 cells in the full-size
   synthesis netlist, 38,237 of them single buffers, beside 5,792 flops. The
   floorplan step removes 133,250 instances from the whole design, but the
