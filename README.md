@@ -234,10 +234,11 @@ column is the requirement.
   lossless.
 - An edge frame that could post an own entry (HSR mode, bound for an
   interlink) waits in the frame pipeline while the table's eight post
-  credits are all in use. At line rate this never happens in the tests; with
-  eight edge ports sending 60-byte frames to the interlinks at the full
-  stream rate, ingress stalls for up to 23 cycles per port
-  (`test_own.py::test_own_post_burst[full]`).
+  credits are all in use. At line rate this never happens in the tests.
+  With eight edge ports sending twelve rounds of 60-byte frames to the
+  interlinks at the full stream rate, the waiting frames fit in the parks
+  and no ingress port stalls (`test_own.py::test_own_post_burst[full]`). A
+  longer burst fills the parks, and then the ingress ports stall.
 - Target 4 is missed behind a long own-post wait. Frames that wait for a
   post credit wait in a four-entry park per edge port, which a lossless
   frame for the edge ports passes and which serves its head as lossless
