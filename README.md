@@ -238,7 +238,7 @@ column is the requirement.
   With eight edge ports sending twelve rounds of 60-byte frames to the
   interlinks at the full stream rate, the waiting frames fit in the parks
   and no ingress port stalls (`test_own.py::test_own_post_burst[full]`). A
-  longer burst fills the parks, and then the ingress ports stall.
+  longer burst fills the parks, and then the ingress ports can stall.
 - Target 4 is missed behind a long own-post wait. Frames that wait for a
   post credit wait in a four-entry park per edge port, which a lossless
   frame for the edge ports passes and which serves its head as lossless
