@@ -11,6 +11,7 @@
 // next descriptor. A lossless frame that goes to no interlink passes the
 // parked frames when none is lossless or of its class, and any other
 // lossless frame behind them lends its priority to the head of the park.
+// Lossless frames that spend no credit go ahead of those that do.
 module kf_eof_merge
   import kf_tm_pkg::*;
 #(
@@ -69,6 +70,8 @@ module kf_eof_merge
   logic        [NUM_PORTS-1:0]                lossless;
   logic        [NUM_PORTS-1:0]                urgent;
   logic        [NUM_PORTS-1:0]                eligible_lossless;
+  logic        [NUM_PORTS-1:0]                spends;
+  logic        [NUM_PORTS-1:0]                eligible_quick;
   logic        [NUM_PORTS-1:0]                present;
   logic        [NUM_PORTS-1:0]                passes;
   logic        [NUM_PORTS-1:0]                from_park;
@@ -82,10 +85,12 @@ module kf_eof_merge
   class_mask_t [NUM_PORTS-1:0]                park_classes;
   desc_t       [NUM_PORTS-1:0]                candidate;
   logic                                       any_lossless;
+  logic                                       any_quick;
   logic                                       take_allowed;
   logic        [NUM_PORTS-1:0]                choice;
   logic        [NUM_PORTS-1:0]                choice_any;
   logic        [NUM_PORTS-1:0]                choice_lossless;
+  logic        [NUM_PORTS-1:0]                choice_quick;
   logic        [NUM_PORTS-1:0]                grant;
   matrix_t                                    beats;
   logic        [   DESC_W-1:0]                take_bits;
@@ -160,10 +165,12 @@ module kf_eof_merge
       if (from_park[p]) begin
         eligible[p] = !park_head_post[p] || i_post_credit;
         urgent[p] = park_lossless[p] || (offered[p] && lossless[p]);
+        spends[p] = park_head_post[p] || !park_head[p].lossless;
         candidate[p] = park_head[p];
       end else begin
         eligible[p] = offered[p] && !(post[p] && !i_post_credit);
         urgent[p] = lossless[p];
+        spends[p] = post[p];
         candidate[p] = i_desc[p];
       end
       push[p] = (p < LINK_A) && offered[p] && !park_full[p] && !passes[p] &&
@@ -197,9 +204,12 @@ module kf_eof_merge
   end
 
   // Oldest first, round robin on a tie
-  // We pick among the lossless frames and among all frames side by side and
-  // choose between the two picks at the end, and the tie order is kept as a
-  // matrix. The readies of the buffer manager and the take register apply to
+  // We pick among the lossless frames that spend no credit, among all
+  // lossless frames and among all frames side by side and choose at the end,
+  // and the tie order is kept as a matrix. A lossless frame that spends a
+  // credit, or a park head that stands in for a lossless frame, goes after
+  // the quick ones and keeps its credit for the next cycle, so it never adds
+  // a cycle to a lossless frame bound for an idle port. The readies of the buffer manager and the take register apply to
   // every port alike, so they only gate the chosen pick and never reach the
   // descriptor select.
   always_comb begin
@@ -210,9 +220,11 @@ module kf_eof_merge
     end
 
     eligible_lossless = eligible & urgent;
+    eligible_quick    = eligible_lossless & ~spends;
     for (int i = 0; i < NUM_PORTS; i++) begin
       choice_any[i]      = eligible[i];
       choice_lossless[i] = eligible_lossless[i];
+      choice_quick[i]    = eligible_quick[i];
       for (int j = 0; j < NUM_PORTS; j++) begin
         if (eligible[j] && beats[j][i]) begin
           choice_any[i] = 1'b0;
@@ -220,10 +232,20 @@ module kf_eof_merge
         if (eligible_lossless[j] && beats[j][i]) begin
           choice_lossless[i] = 1'b0;
         end
+        if (eligible_quick[j] && beats[j][i]) begin
+          choice_quick[i] = 1'b0;
+        end
       end
     end
     any_lossless = (eligible_lossless != '0);
-    choice       = any_lossless ? choice_lossless : choice_any;
+    any_quick    = (eligible_quick != '0);
+    if (any_quick) begin
+      choice = choice_quick;
+    end else if (any_lossless) begin
+      choice = choice_lossless;
+    end else begin
+      choice = choice_any;
+    end
     take_allowed = i_fin_ready && (any_lossless ? i_take_ready_lossless : i_take_ready);
     grant        = choice & {NUM_PORTS{take_allowed}};
   end
@@ -296,6 +318,13 @@ module kf_eof_merge
   a_lossless_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (o_take_valid && !o_take_urgent) |-> ((eligible & urgent) == '0));
+
+  // A lossless pick that spends a credit, or a park head that stands in for
+  // a lossless frame, never goes ahead of a lossless frame that spends none
+  a_quick_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (o_take_valid && (o_take_post || !o_take_desc.lossless)) |->
+                   ((eligible & urgent & ~spends) == '0));
 
   a_lossless_urgent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
