@@ -963,6 +963,112 @@ def test_lossless_behind_post_wait(bench, pace, rounds, mode, goose_dest):
     bench.finish()
 
 
+# A parked frame that shares its class with a lossless frame behind it
+
+MEET_ROUNDS = 12
+MEET_TRIALS = 4
+MEET_CLASS = 4
+ROUND_CYCLES = 15
+
+
+def meet_load(bench, senders, rounds, trial, last=None):
+    """Ports 1 to 7 send rounds of 60-byte frames to both interlinks at the full stream rate,
+    ending in one cycle, so that frames wait for post credits. Port 0 waits for the rounds
+    but the last, so its frames end with them. Egress port 7 stays idle."""
+    for number in range(rounds):
+        for port in senders:
+            if last and number == rounds - 1:
+                data = last(port, trial * rounds + number)
+            else:
+                data = own_frame(60, port, trial * rounds + number)
+            bench.tx(port, data, TO_RING)
+    bench.wait((rounds - 1) * ROUND_CYCLES)
+
+
+def sv_like(size, port, index, tag):
+    return frames.plain(size, port, index, tag=tag, da=frames.SV_DA, ethertype=frames.ETYPE_SV)
+
+
+def leaves(bench, data, port):
+    found = [record for record in sent_frames(bench.log, port) if record.data == data]
+    return found[0] if len(found) == 1 else None
+
+
+@pytest.mark.parametrize("case", ["class", "lossless"])
+def test_lossless_meets_parked_frame(bench, case):
+    """Port 0 parks frames for the ring and then sends a lossless frame to idle port 7 that
+    must not pass them.
+
+    class: a best-effort frame of class 4 for the ring and port 7 is parked, LOSSLESS is
+    written during it to make class 4 lossless, and a class 4 frame to port 7 follows. It
+    shares its class with the parked frame, so it waits, and port 7 sends the two in
+    arrival order.
+
+    lossless: ports 1 to 7 end their rounds with a GOOSE frame for the ring, and port 0
+    sends a frame for the ring, a GOOSE frame for the ring and an SV frame to port 7. The
+    GOOSE frames all wait for credits as lossless frames, oldest port first, so port 0's
+    GOOSE frame is still parked when the SV frame arrives, and the SV frame waits for it.
+
+    The lossless frame to port 7 must leave within the latency limit of its last byte in,
+    or of the end of the parked frame on port 7 when that is later."""
+    bench.cfg(rm.RED_CTRL, rm.MODE_HSR)
+    bench.cfg(rm.HOLDOFF, 0)
+    bench.pace_all("full")
+    bench.wait(400)
+    senders = range(1, rm.NUM_EDGE)
+    lossless_reset = 1 << 5 | 1 << 6
+    cases = []
+    for trial in range(MEET_TRIALS):
+        index = 2 * trial
+        if case == "class":
+            meet_load(bench, senders, MEET_ROUNDS, trial)
+            vlan = (MEET_CLASS, 100 + trial)
+            ahead = own_frame(60 + 4 * (trial % 2), 0, 0x200 + index, vlan=vlan)
+            bench.tx(0, ahead, TO_RING | 1 << IDLE_PORT)
+            bench.stim.beat(0, 8)
+            bench.cfg(rm.LOSSLESS, lossless_reset | 1 << MEET_CLASS)
+            behind = frames.plain(60, 0, 0x200 + index + 1, tag=EDGE_TAG, vlan=vlan)
+            frame = bench.tx(0, behind, 1 << IDLE_PORT)
+            bench.sync()
+            bench.cfg(rm.LOSSLESS, lossless_reset)
+        else:
+            meet_load(bench, senders, MEET_ROUNDS, trial,
+                      last=lambda port, number: goose_like(60, port, number, OWN_TAG))
+            bench.tx(0, own_frame(60, 0, 0x200 + index), TO_RING)
+            bench.tx(0, goose_like(60 + 4 * (trial % 2), 0, 0x200 + index, EDGE_TAG), TO_RING)
+            ahead = None
+            behind = sv_like(60, 0, 0x200 + index + 1, EDGE_TAG)
+            frame = bench.tx(0, behind, 1 << IDLE_PORT)
+        cases.append((frame, ahead, behind))
+        bench.sync()
+        bench.drain(300)
+    bench.settle()
+    bench.run()
+
+    latencies = []
+    for frame, ahead, behind in cases:
+        second = leaves(bench, behind, IDLE_PORT)
+        arrival = bench.log.completed(0, frame.index)
+        if second is None or arrival is None:
+            bench.problems.append(f"frame {frame.index} not delivered once on port {IDLE_PORT}")
+            continue
+        start = arrival.last
+        if ahead is not None:
+            first = leaves(bench, ahead, IDLE_PORT)
+            if first is None or second.first < first.first:
+                bench.problems.append(f"frame {frame.index} left port {IDLE_PORT} ahead of the "
+                                      f"parked frame of its class")
+                continue
+            start = max(start, first.last)
+        latencies.append(second.first - start)
+    worst = max(latencies, default=-1)
+    if worst > LATENCY_LIMIT:
+        bench.problems.append(f"lossless frame to idle port {IDLE_PORT} left up to {worst} "
+                              f"cycles late, limit {LATENCY_LIMIT}: {latencies}")
+    figure(f"park_meet_{case}_max", worst, "cycles")
+    bench.finish()
+
+
 # Post credits given back on every path a frame can take
 
 class KeepBench(AgingBench):
