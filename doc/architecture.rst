@@ -139,8 +139,8 @@ lossless frame, parked or at the port, waits its turn. The park head then
 competes as lossless, so that it gets the next credit and the lossless frame
 behind it follows a few cycles later. Like a lossless pick, a promoted head
 may take the place of a best-effort lookup that waits in the take register.
-Lossless frames in the same cycle go by age as before, and a head promoted
-this way counts as one of them.
+The promotion is only a matter of the merge. Admission, the queues and the
+counters still see the head by its own class.
 
 For example, seven edge ports send twelve rounds of 60-byte frames to the
 ring at the full stream rate, and port 0 follows with a GOOSE frame to idle
@@ -151,19 +151,39 @@ ring, it is parked behind them, the head is promoted, and the parked frames
 take the next credits one after another, so the GOOSE frame leaves port 7
 after 30 cycles.
 
+A lossless frame that cannot pass waits for one credit for every frame ahead
+of it that posts, and for its own when it posts too. Credits come back at
+most three in eight cycles, and the heads of several ports share them by
+age, so this wait has no fixed bound. Three GOOSE frames from three ports,
+each behind two parked frames, need nine credits, and by hand the last of
+them leaves its idle port at least 42 cycles after its last byte. Two
+lossless frames that end in the same cycle therefore go one per cycle only
+when neither needs a credit.
+
+The merge picks in three tiers. Lossless frames that spend no credit go
+first, then lossless frames that spend one together with the promoted
+heads, then the rest, and each tier goes by age. A credit that a lower tier
+could have used stays for the next cycle. We do this because a promoted head
+or a lossless frame for the ring is an extra lossless pick, and in the
+one-bank collision of the latency budget (40 cycles, no spare) one such pick
+in the cycle the last frame is offered would add a cycle to it.
+
 The park only helps while it holds every frame of its port that is ahead of
 the lossless one. A burst long enough to fill it leaves the rest of the
-port's frames in the ingress port, where the merge cannot see them, and a
-lossless frame among them waits for the park to drain by age. Thirty rounds
-in the example above do that, and the GOOSE frame then leaves port 7 up to
-47 cycles after its last byte, 59 when it also goes to the ring. Four entries
+port's frames in the ingress port, which presents one descriptor and keeps
+four more frames in its slots, and stalls its stream after that. The merge
+cannot see the frames behind the presented one, so a lossless frame among
+them promotes nothing, and it waits for the park to drain by age. Thirty
+rounds in the example above do that, and the GOOSE frame then leaves port 7
+up to 47 cycles after its last byte, 59 when it also goes to the ring. Four entries
 of 134 bits for each of the eight edge ports come to about 4,300 flops.
 
 In simulation the merge tags every descriptor a port hands over with the
 port's next number, and a queue beside each park keeps the tags of its
 frames. Assertions check that the picks of one port rise in tag within a
 class and among the frames bound for an interlink, and that no pick passes
-a parked lossless frame.
+a parked lossless frame. Another assertion checks that no credit-spending or
+promoted pick goes ahead of a lossless frame that spends none.
 
 Redundancy mode of a frame
 --------------------------

@@ -110,6 +110,13 @@ rate and thrown away, so a drop never stalls the link. ``tready`` can fall
 briefly when the buffer is slow to take words. At 1 Gb/s pacing it does not
 fall.
 
+``tready`` can also stay low for longer on an edge port whose frames wait
+for room in the own post queue (Duplicate discard). Besides the frames that
+wait inside the frame pipeline (Order and meetings), the port holds the
+descriptor it presents and four more frames, the one arriving among them.
+While all four are taken, the next frame stops at its first beats with
+``tready`` low until the pipeline takes a descriptor of the port.
+
 Every receive input (``tvalid``, ``tdata``, ``tkeep``, ``tlast``, ``tuser``
 and ``tdest``) is registered at the port. The parser sees a beat one cycle
 after it is accepted, which adds one cycle to the latency of every frame. The
@@ -351,10 +358,9 @@ leaves the other copy free to be delivered.
   taken into the frame pipeline only while that queue has room for it and
   for every post still ahead of it. Otherwise the frame waits, and frames of
   other ports are taken ahead of it. Such frames also wait through the table
-  clear after reset. While the queue has room, no frame waits for it. The
-  queue drains one post per free table slot, so eight frames ending in the
-  same cycle with the queue empty never wait, and a longer burst at the full
-  stream rate can. No queue depth would avoid the wait, because the table
+  clear after reset. The queue drains one post per free table slot, so
+  eight frames ending in the same cycle with the queue empty never wait, and
+  a ninth, or a longer burst at the full stream rate, can. No queue depth would avoid the wait, because the table
   takes at most three operations in eight cycles, lookups first, while
   seven edge ports sending 60-byte frames at the full stream rate bring
   seven posts in fifteen cycles. What the later frames of the waiting
@@ -568,9 +574,11 @@ Order and meetings
    * - Frames of one ingress port to one egress queue
      - Leave in the order their last beats arrived
    * - Frames of different ingress ports to one egress queue
-     - The order is free. The frame pipeline takes frames in the order their
-       last words reach the buffer, and under write contention that can
-       differ from the order of their last beats by tens of cycles
+     - The order is free. The frame pipeline takes lossless frames first and
+       otherwise the frames in the order their descriptors reach it, which
+       under write contention can differ from the order of their last beats
+       by tens of cycles. Frames that wait for own post credits change it
+       further (see below)
    * - Frames of different classes on one egress port
      - Scheduled as above. The order follows from the queue states, which
        depend on timing, so tests fix the order only with paused or saturated
@@ -603,20 +611,34 @@ Order and meetings
    * - Frames of one edge port behind a frame that waits for room in the
        own post queue (Duplicate discard)
      - Up to four frames of the port, the waiting one first, wait inside
-       the pipeline in the order of their last beats, and the port hands
-       over its next frame. That frame is taken ahead of them only when it
-       is lossless, goes to no interlink, and none of the waiting frames is
-       lossless or of its class. Any other frame waits behind them, and
-       while a lossless frame is among them or waits behind them, the
-       oldest of them is served as a lossless frame. For example, a GOOSE
-       frame from port 0 to port 7 is taken at once, ahead of port 0's
-       waiting best-effort frames for the ring, while a GOOSE frame to
-       port 7 and the ring is taken after them, and each of them is served
-       as lossless
+       the pipeline in the order of their last beats, and the port presents
+       its next frame. That frame is taken ahead of them only when it is
+       lossless, goes to no interlink, and none of the waiting frames is
+       lossless or of its class. Otherwise it joins them. While a waiting
+       frame or the presented frame is lossless, the oldest waiting frame is
+       picked as a lossless frame. This applies only to the pipeline's pick
+       and its credits. Admission, queues and counters treat every frame by
+       its own class
+   * - Frames of one edge port beyond those four and the presented one
+     - They stay in the ingress port, where the pipeline cannot see them,
+       so a lossless frame among them does not make the oldest waiting frame
+       lossless. The waiting frames are then taken by age among the frames
+       of all ports, and the lossless frame only once it is presented
+   * - A lossless frame that waits for an own post credit, for itself or for
+       waiting frames ahead of it
+     - The frames that post leave one per credit, so the lossless frame is
+       taken after one credit for each of them and, when it posts, one for
+       itself. Frames of several ports picked as lossless share the credits
+       by age. For example, a GOOSE frame from port 0 to port 7 is taken at
+       once, ahead of port 0's waiting best-effort frames for the ring. A
+       GOOSE frame to port 7 and the ring is taken after them, and each of
+       them is picked as lossless
    * - Two lossless frames ending in the same cycle
-     - Served one per cycle through the pipeline, lossless before best
-       effort. A frame served as lossless for the frame behind it (see
-       above) counts as lossless here
+     - Taken one per cycle, lossless before best effort, when neither needs
+       an own post credit. A lossless frame that needs none is taken ahead
+       of one that needs a credit and ahead of a waiting frame picked as
+       lossless, which keeps the credit and is taken in a later cycle.
+       Otherwise the older goes first
    * - A lossless frame and a best-effort redundant frame that waits for its
        duplicate discard lookup
      - The lossless frame goes first, and the best-effort frame waits for a
@@ -631,6 +653,10 @@ busy port the frame waits for the end of the frame in progress and for at most
 one more frame, which the port took in the last 8 bytes of the frame in
 progress, before the lossless frame became eligible (see Queues and
 scheduling). Best-effort frames have no latency bound.
+
+A lossless edge frame that waits for own post credits, for itself or for
+frames of its port ahead of it, is not covered by this bound. It waits for
+the credits as given in Order and meetings.
 
 The bound includes the cycles that the frame's word writes and its metadata,
 link and word reads spend in the request flops of the buffer manager, which
@@ -1101,7 +1127,10 @@ Counters are 32 bits, wrap at 2^32, reset to 0, and are cleared by any write.
 Reading a counter does not change it. A read returns the count as it stood in
 the first access cycle, before that cycle's events are added. A write clears
 the counter at the end of the cycle in which ``pready`` is high. Events reach
-the counters a few cycles after they are seen at the ports.
+the counters a few cycles after they are seen at the ports. A frame that
+waits inside the frame pipeline for own post credits, or behind frames of its
+port that do (Order and meetings), reaches its receive and drop counters only
+when the pipeline takes it, and a dropped frame waits there like any other.
 Port p has its counters at 0x800 + 0x40 * p.
 
 .. list-table::
