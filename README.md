@@ -118,6 +118,7 @@ column is the requirement.
 | Duplicate discard with the table 75% occupied | no duplicate, no false discard | 3,072 live entries, 3,000 second copies: 0 duplicates, 0 false discards, 0 stash overflows | `make test` (`tb_ddt`, `test_occupancy`) |
 | Lossless frame to an idle port, last byte in to first byte out | 40 cycles | 23 to 27 cycles; 24 in the plan's worst case (redundant GOOSE to nine ports meeting nine best-effort frame ends) | `make test` (`test_idle_port_latency`, `test_worst_case_latency`) |
 | GOOSE frame to idle port 7 behind frames of its port that wait for own post credits: seven edge ports send 9, 12 or 30 rounds of 60-byte frames to the interlinks at the full stream rate in HSR mode | 40 cycles | 23 cycles to port 7 alone and 30 to port 7 and the ring after 9 and 12 rounds. Not met after 30 rounds: 47 and 59 cycles | `make test` (`test_lossless_behind_post_wait`) |
+| Lossless frame to idle port 7 from an edge port whose frames wait for own post credits, seven other edge ports sending 12 rounds to the interlinks at the full stream rate: behind a parked best-effort frame of its class (class 4 made lossless in between), or an SV frame behind a parked GOOSE frame for the ring while GOOSE frames of the other seven ports wait for credits too | 40 cycles | in order behind the parked frame of its class, 7 cycles after that frame left port 7; SV frame 35 cycles | `make test` (`test_lossless_meets_parked_frame`) |
 | Lossless frame to a busy port | one maximum-size frame | 377 cycles, limit 426 | `make test` (`test_busy_port_latency`) |
 | Lossless frame to an idle port, ten 65-byte lossless frames ending in one cycle while eight busy ports pick their next frames together | 40 cycles | first cells split over both banks: 28 to 35 cycles to idle port 1 over the nine sources, 35 to port 0. All ten first cells in one bank: 28 to 40 cycles to idle port 1, 28 to 40 to port 0, over both banks and the nine sources | `make test` (`test_idle_port_pick_collision`, `test_idle_port_pick_collision_one_bank`) |
 | Lossless frames on random rounds: up to ten ending in one cycle, all in one bank or spread, 60 to 1,522 bytes, multicast GOOSE, copies of redundant frames, best-effort load on every port, pause on best-effort priorities, off, PRP, HSR and both in turn, register writes in flight; 12 runs of 20 rounds | 40 cycles to an idle port, one maximum-size frame (1,038 cycles) to a busy port | 31 to 37 cycles to idle ports, 725 to 946 to busy ports | `make test` (`test_lossless_latency_random`) |
@@ -254,9 +255,24 @@ column is the requirement.
   target (at most 37 cycles), and at 27 rounds only the GOOSE frame to the
   ring missed it (48 cycles). The table cannot
   take posts at that rate whatever the credit count (microarchitecture
-  note, Own post waits).
+  note, Own post waits). Worked by hand and not simulated: with all eight
+  edge ports sending at the full stream rate, a lossless frame behind a full
+  park takes at least 41 cycles, and when other ports send lossless frames
+  to the ring, they take every credit and it has no bound. The fix needs
+  the ingress port to tell the merge that a lossless frame waits behind the
+  descriptor it presents.
+- Target 4 can be missed by a lossless frame that waits for own post
+  credits in a park that holds all of its port's frames ahead of it. It
+  takes one credit for each frame ahead that posts, credits come at most
+  three in eight cycles, and promoted park heads of several ports share
+  them by age. Worked by hand and not simulated: three GOOSE frames from
+  three ports, each behind two parked frames, take at least 42 cycles.
+  An SV frame behind one parked GOOSE frame that shares the credits with
+  seven ports takes 35 cycles in simulation
+  (`test_lossless_meets_parked_frame[lossless]`). The fix needs a different
+  point of the pipeline at which frames post.
 - The parks add about 4,300 flops to `kf_eof_pipe`, and an eligibility
-  term and a two-way select ahead of its merge select. The unit has not
+  term and a three-way select ahead of its merge select. The unit has not
   been synthesized or laid out with them.
 - The word arbiter of the buffer manager has 77,715 cells in the full-size
   synthesis netlist, 38,237 of them single buffers, beside 5,792 flops. The
