@@ -35,6 +35,15 @@ last one of a port holding, and they land with the schedule's own changes at
 the next rising edge, because the testbench drives ``i_pause_state`` whole on
 the falling edge.
 
+A 1 Gb/s MAC cannot wait for data once a frame is on the wire. In every test
+the testbench therefore fails the run when such a MAC has ``tready`` high and
+``tvalid`` is low after a frame's first beat and before its ``tlast`` beat,
+and it reports the port, the cycle, the beat and the length of the gap.
+Waiting for a first beat is not a gap. A frame is watched only while its MAC
+stays at 1 Gb/s pacing from the first beat on, and a reset ends the watch,
+since the abort beat after it closes the frame. A pause rise or a ``TX_EN``
+write does not end it, because a started frame finishes.
+
 The runner (``dv/top/kftm_sim.py``) replays the log on the model
 (``dv/model/kf_model.py``) in the order the frames completed, and the test
 compares every egress frame, every register read and every counter with the

@@ -121,6 +121,13 @@ module tb_top;
   int egress_percent[NUM_PORTS];
   int egress_frame_beats[NUM_PORTS];
 
+  // Open underrun of each 1 Gb/s egress MAC: cycles its tready was high and tvalid low
+  // inside a frame, from gap_first, before beat gap_beat of the frame from gap_frame
+  longint gap_cycles[NUM_PORTS];
+  longint gap_first[NUM_PORTS];
+  longint gap_frame[NUM_PORTS];
+  int gap_beat[NUM_PORTS];
+
   // Pause state of each egress link partner: the bits of the last pause command of the
   // port, and those of its schedule
   bit pause_sched_on[NUM_PORTS][NUM_PRIOS];
@@ -137,6 +144,16 @@ module tb_top;
     $fdisplay(log_fd, "error %s", text);
     $fflush(log_fd);
     $display("tb_top: error %s", text);
+  endfunction
+
+  function automatic void close_gap(int port);
+    if (gap_cycles[port] != 0) begin
+      tb_error($sformatf({"egress port %0d underrun at 1 Gb/s: tvalid low for %0d cycles ",
+                          "from cycle %0d before beat %0d of the frame started in cycle %0d"},
+                         port, gap_cycles[port], gap_first[port], gap_beat[port],
+                         gap_frame[port]));
+    end
+    gap_cycles[port] = 0;
   endfunction
 
   function automatic bit ingress_idle();
@@ -309,10 +326,15 @@ module tb_top;
     logic [BEAT_BYTES-1:0] held_keep;
     logic held_last;
     logic held_user;
+    bit line_ready;
+    bit line_frame;
 
     initial begin
       frame.delete();
       frame_first = 0;
+      line_ready = 1'b0;
+      line_frame = 1'b0;
+      gap_cycles[p] = 0;
       held = 1'b0;
       held_data = '0;
       held_keep = '0;
@@ -339,6 +361,26 @@ module tb_top;
         held_keep = tx_tkeep[p];
         held_last = tx_tlast[p];
         held_user = tx_tuser[p];
+
+        // Underrun. A frame is watched from a first beat taken at 1 Gb/s pacing to its tlast
+        // beat, and a reset or a change of pacing ends the watch. A MAC on the wire cannot
+        // wait, so every cycle it asks for a beat and gets none is a gap.
+        if (!rst_n || !line_ready) begin
+          close_gap(p);
+          line_frame = 1'b0;
+        end else if (line_frame && tx_tready[p] && tx_tvalid[p] !== 1'b1) begin
+          if (gap_cycles[p] == 0) begin
+            gap_first[p] = cycle;
+            gap_beat[p] = egress_frame_beats[p];
+            gap_frame[p] = frame_first;
+          end
+          gap_cycles[p]++;
+        end else begin
+          close_gap(p);
+        end
+        if (rst_n && line_ready && tx_tvalid[p] && tx_tready[p]) begin
+          line_frame = tx_tlast[p] ? 1'b0 : line_frame || egress_frame_beats[p] == 0;
+        end
 
         // Outputs are undefined until the first reset edge, so beats in reset are only noted
         if (!rst_n && tx_tvalid[p] && tx_tready[p] && cycle > 0) begin
@@ -379,6 +421,7 @@ module tb_top;
         end
 
         // Ready pattern
+        line_ready = egress_mode[p] == READY_LINE;
         case (egress_mode[p])
           READY_ON: tx_tready[p] <= 1'b1;
           READY_OFF: tx_tready[p] <= 1'b0;
@@ -800,6 +843,7 @@ module tb_top;
     end
 
     apb_release();
+    foreach (gap_cycles[port]) close_gap(port);
     foreach (ingress_stall_max[port]) log_line($sformatf("stall %0d %0d", port, ingress_stall_max[port]));
     log_line($sformatf("done %0d", cycle));
     $fclose(log_fd);
