@@ -3,9 +3,10 @@
 // We keep one bit for every pair of requesters, set when the lower-numbered
 // one entered its flop first. A request is new in the first cycle it shows in
 // its flop, and a new request is younger than every request already waiting.
-// New requests of one cycle go in requester order, lowest first. The pick
-// serves the oldest request of a set, and o_ahead gives the order for more
-// picks (bit j of row i is set when j is older than i).
+// New requests of one cycle go in requester order, lowest first. Requests in
+// i_first go ahead of all others and keep their age order among themselves.
+// The pick serves the first request of a set in this order, and o_ahead gives
+// the order for more picks (bit j of row i is set when j goes before i).
 module kf_buf_age #(
     parameter  int NUM_REQ = 4,
     localparam int IDX_W   = (NUM_REQ > 1) ? $clog2(NUM_REQ) : 1
@@ -14,6 +15,7 @@ module kf_buf_age #(
     input  logic                            i_rst_n,
     input  logic [NUM_REQ-1:0]              i_valid,
     input  logic [NUM_REQ-1:0]              i_req,
+    input  logic [NUM_REQ-1:0]              i_first,
     output logic [NUM_REQ-1:0]              o_grant,
     output logic [  IDX_W-1:0]              o_index,
     output logic [NUM_REQ-1:0][NUM_REQ-1:0] o_ahead
@@ -23,6 +25,7 @@ module kf_buf_age #(
   logic [NUM_REQ-1:0]              fresh;
   logic [NUM_REQ-1:0][NUM_REQ-1:0] first_r;
   logic [NUM_REQ-1:0][NUM_REQ-1:0] first_nxt;
+  logic [NUM_REQ-1:0][NUM_REQ-1:0] older;
   logic [NUM_REQ-1:0][NUM_REQ-1:0] ahead;
 
   assign fresh = i_valid & ~seen_r;
@@ -30,7 +33,7 @@ module kf_buf_age #(
   // Pair order, only i < j is stored
   always_comb begin
     first_nxt = '0;
-    ahead     = '0;
+    older     = '0;
     for (int i = 0; i < NUM_REQ; i++) begin
       for (int j = i + 1; j < NUM_REQ; j++) begin
         if (fresh[j]) begin
@@ -40,8 +43,20 @@ module kf_buf_age #(
         end else begin
           first_nxt[i][j] = first_r[i][j];
         end
-        ahead[j][i] = first_nxt[i][j];
-        ahead[i][j] = !first_nxt[i][j];
+        older[j][i] = first_nxt[i][j];
+        older[i][j] = !first_nxt[i][j];
+      end
+    end
+  end
+
+  // The first set goes ahead, age decides within each set
+  always_comb begin
+    ahead = '0;
+    for (int i = 0; i < NUM_REQ; i++) begin
+      for (int j = 0; j < NUM_REQ; j++) begin
+        if (i != j) begin
+          ahead[i][j] = (i_first[i] != i_first[j]) ? i_first[j] : older[i][j];
+        end
       end
     end
   end
@@ -81,13 +96,18 @@ module kf_buf_age #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|i_req) |-> (|o_grant));
   a_request_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_req & ~i_valid) == '0);
-  // A request that was waiting stays older than one that arrives now
   for (genvar i = 0; i < NUM_REQ; i++) begin : g_order
     for (genvar j = 0; j < NUM_REQ; j++) begin : g_pair
       if (i != j) begin : g_other
+        // A request that was waiting stays older than one that arrives now
         a_waiting_older :
         assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_valid[i] && seen_r[i] &&
-                         fresh[j]) |-> o_ahead[j][i]);
+                         fresh[j] && (i_first[i] == i_first[j])) |-> o_ahead[j][i]);
+        a_first_ahead :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_first[i] && !i_first[j]) |->
+                         (o_ahead[j][i] && !o_ahead[i][j]));
+        a_order_strict :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ahead[i][j] != o_ahead[j][i]);
       end
     end
   end

@@ -284,6 +284,7 @@ module kf_buf_arb
       .i_valid   (i_rd_valid),
       .i_cand    (rd_cand),
       .i_lossless(rd_lossless),
+      .i_urgent  (i_rd_urgent),
       .o_grant   (rd_grant),
       .o_index   (rd_index),
       .o_go      (rd_go),
@@ -716,17 +717,20 @@ module kf_buf_arb
   a_one_served_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_go |-> |(rd_served & rd_grant));
   a_lossless_read_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_any_lossless |-> rd_sel.lossless);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_any_lossless |->
+                   (rd_sel.lossless || i_rd_urgent[rd_index]));
   a_lossless_read_oldest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_any_lossless |->
                    ((rd_cand & rd_lossless & rd_ahead[rd_index]) == '0));
   // The oldest lossless read left waiting and not held, with no older held
   // read of its bank, is served in the next cycle, or else an older one that
-  // was held
+  // was held or a read that has just turned urgent
   a_lossless_read_next :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|lossless_keeps) |=> (|(rd_served & $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|lossless_keeps) |=> (|(rd_served & ($past(
       next_lossless | (i_rd_valid & rd_lossless & rd_held & before_next)
-  ))));
+  ) | (i_rd_urgent & ~$past(
+      i_rd_urgent
+  ))))));
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_lane_check
     a_lane_bank :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

@@ -4,10 +4,10 @@
 // link and metadata tables, the reference counts and the free engine. Cells
 // are handed out one cycle after the admission grant and linked behind the
 // previous cell of the frame. Word, metadata, link and release requests wait
-// in request flops, their arbiters pick among the flops, lossless reads first,
-// and every ready comes from a flop. The release that brings a frame's count
-// to zero queues it for the free engine, which returns its chain and then
-// credits the pools.
+// in request flops, their arbiters pick among the flops, urgent word reads
+// first and lossless reads next, and every ready comes from a flop. The
+// release that brings a frame's count to zero queues it for the free engine,
+// which returns its chain and then credits the pools.
 module kf_buf_mgr
   import kf_tm_pkg::*;
 #(
@@ -115,6 +115,7 @@ module kf_buf_mgr
   logic      [ NUM_PORTS-1:0] rd_taken;
   rd_req_t   [ NUM_PORTS-1:0] rd_pend_req;
   logic      [ NUM_PORTS-1:0] rd_urgent_r;
+  logic      [ NUM_PORTS-1:0] rd_urgent;
   table_rd_t [ NUM_PORTS-1:0] meta_rd_req;
   logic      [ NUM_PORTS-1:0] meta_pend;
   logic      [ NUM_PORTS-1:0] meta_taken;
@@ -216,7 +217,8 @@ module kf_buf_mgr
   );
 
   // The urgent flag has a flop of its own beside the request flops, because
-  // it can rise while the request waits
+  // it can rise while the request waits. It is masked by the request flop,
+  // since the port still shows an answered read in the cycle of its ready.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_urgent_r <= '0;
@@ -224,6 +226,8 @@ module kf_buf_mgr
       rd_urgent_r <= i_rd_valid & i_rd_urgent;
     end
   end
+
+  assign rd_urgent = rd_urgent_r & rd_pend;
 
   // Cell banks
   kf_buf_arb #(
@@ -238,7 +242,7 @@ module kf_buf_mgr
       .i_rd_valid    (rd_pend),
       .o_rd_ready    (rd_taken),
       .i_rd_req      (rd_pend_req),
-      .i_rd_urgent   (rd_urgent_r),
+      .i_rd_urgent   (rd_urgent),
       .i_wr_next_cell(wr_next_cell),
       .i_wr_next_word(wr_next_word),
       .i_rd_next_cell(rd_next_cell),
@@ -461,6 +465,13 @@ module kf_buf_mgr
                      $stable(
         i_wr_req[p].data
     ));
+  end
+
+  // An urgent read stays urgent until its ready
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_rd_urgent
+    a_rd_urgent_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (i_rd_valid[p] && i_rd_urgent[p] && !o_rd_ready[p]) |=> i_rd_urgent[p]);
   end
 `endif
 

@@ -1,10 +1,11 @@
 // Read pick of the buffer manager arbiters
 //
-// Lossless candidates are picked oldest first by the age order of the request
-// flops, and the other candidates round robin only when no lossless one can be
-// picked. The round robin moves only on its own picks, so a lossless pick
-// leaves the best-effort turn where it was. The word arbiter and the tables
-// share this pick, which keeps their lossless order the same.
+// Urgent candidates are picked first and lossless ones next, each tier oldest
+// first by the age order of the request flops, and the other candidates round
+// robin only when no urgent or lossless one can be picked. The round robin
+// moves only on its own picks, so a lossless pick leaves the best-effort turn
+// where it was. The word arbiter and the tables share this pick, which keeps
+// their lossless order the same.
 module kf_buf_pick #(
     parameter  int NUM_REQ = 4,
     localparam int IDX_W   = (NUM_REQ > 1) ? $clog2(NUM_REQ) : 1
@@ -16,6 +17,7 @@ module kf_buf_pick #(
     input logic [NUM_REQ-1:0] i_valid,
     input logic [NUM_REQ-1:0] i_cand,
     input logic [NUM_REQ-1:0] i_lossless,
+    input logic [NUM_REQ-1:0] i_urgent,
 
     output logic [NUM_REQ-1:0]              o_grant,
     output logic [  IDX_W-1:0]              o_index,
@@ -24,6 +26,7 @@ module kf_buf_pick #(
     output logic [NUM_REQ-1:0][NUM_REQ-1:0] o_ahead
 );
 
+  logic [NUM_REQ-1:0] ordered;
   logic [NUM_REQ-1:0] cand_lossless;
   logic               any_lossless;
   logic [NUM_REQ-1:0] age_grant;
@@ -32,7 +35,8 @@ module kf_buf_pick #(
   logic [  IDX_W-1:0] rr_index;
   logic               rr_go;
 
-  assign cand_lossless = i_cand & i_lossless;
+  assign ordered       = i_lossless | i_urgent;
+  assign cand_lossless = i_cand & ordered;
   assign any_lossless  = |cand_lossless;
 
   kf_buf_age #(
@@ -42,6 +46,7 @@ module kf_buf_pick #(
       .i_rst_n(i_rst_n),
       .i_valid(i_valid),
       .i_req  (cand_lossless),
+      .i_first(i_urgent),
       .o_grant(age_grant),
       .o_index(age_index),
       .o_ahead(o_ahead)
@@ -52,7 +57,7 @@ module kf_buf_pick #(
   ) u_rr (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_req   (i_cand & ~i_lossless),
+      .i_req   (i_cand & ~ordered),
       .i_first ('0),
       .i_update(!any_lossless),
       .o_grant (rr_grant),
@@ -74,10 +79,19 @@ module kf_buf_pick #(
   ) && (o_go == (|o_grant)) && ((o_grant & ~i_cand) == '0));
   a_lossless_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) any_lossless |->
-                   ((o_grant & i_lossless) != '0));
+                   ((o_grant & ordered) != '0));
   a_lossless_oldest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) any_lossless |->
                    ((cand_lossless & o_ahead[o_index]) == '0));
+  // Urgent reads go first, the oldest of them
+  a_urgent_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|(i_cand & i_urgent)) |->
+                   ((o_grant & i_urgent) != '0));
+  a_urgent_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|(i_cand & i_urgent)) |->
+                   ((i_cand & i_urgent & o_ahead[o_index]) == '0));
+  a_urgent_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_urgent & ~i_valid) == '0);
 `endif
 
 endmodule
