@@ -26,6 +26,17 @@ package kf_egr_pkg;
   localparam int PICK_WINDOW_BYTES = 8;
   localparam int SEND_BYTES_W = LEN_W + 1;
 
+  // A 1 Gb/s line in 1/25 cycle units, in which a byte takes 16 and a cycle
+  // 25. The preamble, FCS and gap after a frame add 24 byte times.
+  localparam int LINE_CYCLE = 25;
+  localparam int LINE_BYTE = 16;
+  localparam int LINE_FRAME_GAP = 24 * LINE_BYTE;
+  localparam int LINE_W = 16;
+  localparam int SCHED_W = 20;
+
+  typedef logic [LINE_W-1:0] line_t;
+  typedef logic signed [SCHED_W-1:0] sched_t;
+
   // Port settings taken with each frame from the queue
   typedef struct packed {
     vlan_mode_t  vlan_mode;

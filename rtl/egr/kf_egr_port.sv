@@ -115,6 +115,19 @@ module kf_egr_port
   logic      [WORD_COUNT_W-1:0] rd_pending;
   logic                         draining;
 
+  localparam int LINE_SUM_W = LINE_W + 2;
+  localparam int LINE_MAX = 2 ** LINE_W - 1;
+
+  line_t                   line_r;
+  line_t                   line_nxt;
+  logic   [LINE_SUM_W-1:0] line_sum;
+  logic                    frame_first_r;
+  logic                    first_taken;
+  len_t                    act_len_r;
+  logic   [           1:0] act_strip_r;
+  logic   [           1:0] strip_beats;
+  sched_t                  sched_base;
+
   // Reader
   kf_egr_read #(
       .PORT           (PORT),
@@ -160,7 +173,9 @@ module kf_egr_port
       .o_flush_valid     (flush_valid),
       .i_flush_ready     (flush_ready),
       .o_flush_len       (flush_len),
-      .o_early_word      (early_word)
+      .o_early_word      (early_word),
+      .i_sched_base      (sched_base),
+      .i_strip_beats     (act_strip_r)
   );
 
   // Frame plans
@@ -251,11 +266,56 @@ module kf_egr_port
     port_idle = send_bytes_r == '0;
   end
 
+  // 1 Gb/s line model. The line is free for a beat when the count has run
+  // down, and every beat the MAC takes adds its bytes, and the frame gap
+  // after a last beat. A first beat restarts the count, so a MAC faster
+  // than the line carries no lead from one frame into the next.
+  always_comb begin
+    first_taken = beat_taken && frame_first_r;
+    line_sum = LINE_SUM_W'(first_taken ? '0 : line_r);
+    if (beat_taken) begin
+      line_sum = line_sum + LINE_SUM_W'(LINE_BYTE) * LINE_SUM_W'(beat_bytes)
+          + (o_tlast ? LINE_SUM_W'(LINE_FRAME_GAP) : '0);
+    end
+    line_sum = (line_sum > LINE_SUM_W'(LINE_CYCLE)) ? line_sum - LINE_SUM_W'(LINE_CYCLE) : '0;
+    line_nxt = (line_sum > LINE_SUM_W'(LINE_MAX)) ? line_t'(LINE_MAX) : line_t'(line_sum);
+  end
+
+  // Stored bytes that the edit strips ahead of the body, rounded up to beats.
+  // Insertions show up as a shift above the largest strip and count as none.
+  always_comb begin
+    strip_beats = '0;
+    if (int'(frame_plan.shift) <= HDR_MAX_BYTES) begin
+      strip_beats = 2'((int'(frame_plan.shift) + BEAT_BYTES - 1) >> $clog2(BEAT_BYTES));
+    end
+  end
+
+  // Line time until the MAC reaches byte 0 of the frame being read, from the
+  // bytes left of earlier frames, or back to it over the bytes already taken
+  always_comb begin
+    sched_base = sched_t'(line_r) + sched_t'(LINE_BYTE) * (sched_t'(send_bytes_r) - sched_t'(act_len_r));
+    if (send_bytes_r > SEND_BYTES_W'(act_len_r)) begin
+      sched_base = sched_base + sched_t'(LINE_FRAME_GAP);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      send_bytes_r <= '0;
+      send_bytes_r  <= '0;
+      line_r        <= '0;
+      frame_first_r <= 1'b1;
+      act_len_r     <= '0;
+      act_strip_r   <= '0;
     end else begin
       send_bytes_r <= send_bytes_nxt;
+      line_r       <= line_nxt;
+      if (beat_taken) begin
+        frame_first_r <= o_tlast;
+      end
+      if (frame_valid) begin
+        act_len_r   <= frame_plan.len_out;
+        act_strip_r <= strip_beats;
+      end
     end
   end
 

@@ -5,8 +5,10 @@
 // active frame reads the remaining words cell after cell and reads each
 // cell's link as soon as the cell becomes current. A word is requested only
 // when the word FIFO has room for every outstanding response, and the head
-// cell is released when the response to the last word has arrived. Reads ask
-// for lossless priority only for a lossless frame taken by an idle port.
+// cell is released when the response to the last word has arrived. Reads of
+// a lossless frame are lossless. A word read turns urgent when a 1 Gb/s line
+// would need its word within the urgent read bound, and word 0 of a lossless
+// frame taken by an idle port is urgent from the start.
 module kf_egr_read
   import kf_tm_pkg::*;
   import kf_egr_pkg::*;
@@ -79,7 +81,12 @@ module kf_egr_read
     output len_t o_flush_len,
 
     // Word 0 of the pending frame requested before its plan
-    output logic o_early_word
+    output logic o_early_word,
+
+    // Line time until a 1 Gb/s MAC reaches byte 0 of the active frame, and
+    // the beats its edit strips ahead of the body, from the frame's plan
+    input sched_t       i_sched_base,
+    input logic   [1:0] i_strip_beats
 );
 
   // Releases can wait about a hundred cycles behind the free engine's walks
@@ -89,6 +96,15 @@ module kf_egr_read
   localparam int REL_FIFO_DEPTH = 8;
   localparam int REL_COUNT_W = $clog2(REL_FIFO_DEPTH + 1);
   localparam int CELL_IDX_W = FRAME_WORDS_W - WORD_IDX_W;
+
+  // A word read that turns urgent is ready within URGENT_BOUND cycles: two
+  // flops on the way to the pick, the ready flop, one write picked before it
+  // was seen, nine older urgent reads and the drains of a held word. It turns
+  // urgent when a 1 Gb/s line would take the beat ahead of the word's first
+  // beat within that bound plus the four cycles from ready to the word FIFO
+  // and one for the line time the model rounds up.
+  localparam int URGENT_BOUND = 23;
+  localparam int URGENT_LINE = LINE_CYCLE * (URGENT_BOUND + 5);
 
   typedef enum logic [2:0] {
     PEND_IDLE,
@@ -124,8 +140,10 @@ module kf_egr_read
   cell_t                           pend_cell_nxt;
   logic                            pend_flush_r;
   logic                            pend_flush_nxt;
-  logic                            pend_urgent_r;
-  logic                            pend_urgent_nxt;
+  logic                            pend_lossless_r;
+  logic                            pend_lossless_nxt;
+  logic                            pend_hurry_r;
+  logic                            pend_hurry_nxt;
   early_state_t                    early_state_r;
   early_state_t                    early_state_nxt;
   egr_cfg_t                        pend_cfg_r;
@@ -154,8 +172,14 @@ module kf_egr_read
   frame_words_t                    act_word_nxt;
   frame_words_t                    act_last_word_r;
   frame_words_t                    act_last_word_nxt;
-  logic                            act_urgent_r;
-  logic                            act_urgent_nxt;
+  logic                            act_lossless_r;
+  logic                            act_lossless_nxt;
+  logic                            act_hurry_r;
+  logic                            act_hurry_nxt;
+  logic                            sched_urgent_r;
+  logic                            sched_urgent_nxt;
+  sched_t                          sched_need;
+  logic                            sched_due;
   link_state_t                     link_state_r;
   link_state_t                     link_state_nxt;
   cell_t                           link_next_r;
@@ -187,7 +211,7 @@ module kf_egr_read
   logic         [ REL_COUNT_W-1:0] rel_count;
 
   logic                            head_take;
-  logic                            head_urgent;
+  logic                            head_hurry;
   logic                            head_flush;
   logic                            meta_bypass;
   logic                            pend_to_act;
@@ -212,7 +236,8 @@ module kf_egr_read
     pend_state_nxt = pend_state_r;
     pend_cell_nxt = pend_cell_r;
     pend_flush_nxt = pend_flush_r;
-    pend_urgent_nxt = pend_urgent_r;
+    pend_lossless_nxt = pend_lossless_r;
+    pend_hurry_nxt = pend_hurry_r;
     pend_cfg_nxt = pend_cfg_r;
     pend_meta_nxt = pend_meta_r;
     info_valid_nxt = 1'b0;
@@ -220,9 +245,9 @@ module kf_egr_read
 
     head_take = (pend_state_r == PEND_IDLE) && i_head_valid;
 
-    // A busy port cannot start the frame before the one in progress ends, so
-    // only an idle port's lossless frame reads ahead of the best-effort ones.
-    head_urgent = i_head_lossless && i_port_idle;
+    // An idle port's lossless frame is due within the latency bound, so its
+    // word 0 reads as urgent. A busy port has the frame in progress to cover it.
+    head_hurry = i_head_lossless && i_port_idle;
     // The take is flushed by the TX_EN that also set its ready, from the cycle
     // before the take. The head comes one cycle after the take, so that TX_EN
     // is two flops old here. A younger one would send a frame taken outside the
@@ -246,7 +271,8 @@ module kf_egr_read
           pend_state_nxt          = i_meta_rd_ready ? PEND_META_WAIT : PEND_META_REQ;
           pend_cell_nxt           = i_head_cell;
           pend_flush_nxt          = head_flush;
-          pend_urgent_nxt         = head_urgent;
+          pend_lossless_nxt       = i_head_lossless;
+          pend_hurry_nxt          = head_hurry;
           pend_cfg_nxt.vlan_mode  = i_cfg.port[PORT].vlan_mode;
           pend_cfg_nxt.pcp_remark = i_cfg.port[PORT].pcp_remark;
           pend_cfg_nxt.def_vid    = i_cfg.port[PORT].def_vid;
@@ -336,11 +362,13 @@ module kf_egr_read
     if (act_valid_r) begin
       o_rd_req.cell_id  = new_cell ? link_next_r : act_cell_r;
       o_rd_req.word     = act_word_r[WORD_IDX_W-1:0];
-      o_rd_req.lossless = act_urgent_r;
+      o_rd_req.lossless = act_lossless_r;
+      o_rd_urgent       = sched_urgent_r || (act_hurry_r && (act_word_r == '0));
     end else begin
       o_rd_req.cell_id  = head_take ? i_head_cell : pend_cell_r;
       o_rd_req.word     = '0;
-      o_rd_req.lossless = head_take ? head_urgent : pend_urgent_r;
+      o_rd_req.lossless = head_take ? i_head_lossless : pend_lossless_r;
+      o_rd_urgent       = head_take ? head_hurry : pend_hurry_r;
     end
     o_rd_valid  = act_rd_valid || early_valid;
     rd_fire     = o_rd_valid && i_rd_ready;
@@ -352,6 +380,18 @@ module kf_egr_read
     tag_in.head = act_valid_r ? act_head_r : o_rd_req.cell_id;
   end
 
+  // Urgency of the active frame's next word read. Stored word k first shows
+  // in output beat 8k minus the stripped beats, so it must be in the FIFO
+  // when a 1 Gb/s MAC takes the beat before that one. The flag is kept until
+  // the read's ready, and the plan must be in before the schedule applies.
+  always_comb begin
+    sched_need = i_sched_base + sched_t'(BEATS_PER_WORD * BEAT_BYTES * LINE_BYTE) * sched_t'(act_word_r)
+        - sched_t'(BEAT_BYTES * LINE_BYTE) * (sched_t'(i_strip_beats) + sched_t'(1));
+    sched_due = act_valid_r && !o_frame_valid && (act_word_r != '0)
+        && (sched_need <= sched_t'(URGENT_LINE));
+    sched_urgent_nxt = !rd_fire && (sched_urgent_r || sched_due);
+  end
+
   // Active frame and link reads
   always_comb begin
     act_valid_nxt     = act_valid_r;
@@ -360,7 +400,8 @@ module kf_egr_read
     act_cell_idx_nxt  = act_cell_idx_r;
     act_word_nxt      = act_word_r;
     act_last_word_nxt = act_last_word_r;
-    act_urgent_nxt    = act_urgent_r;
+    act_lossless_nxt  = act_lossless_r;
+    act_hurry_nxt     = act_hurry_r;
     link_state_nxt    = link_state_r;
     link_next_nxt     = link_next_r;
 
@@ -371,7 +412,8 @@ module kf_egr_read
       act_cell_idx_nxt  = '0;
       act_word_nxt      = frame_words_t'((early_state_r == EARLY_DONE) || early_fire);
       act_last_word_nxt = frame_words - 1'b1;
-      act_urgent_nxt    = pend_urgent_r;
+      act_lossless_nxt  = pend_lossless_r;
+      act_hurry_nxt     = pend_hurry_r;
       link_state_nxt    = (frame_words > frame_words_t'(WORDS_PER_CELL)) ? LINK_REQ : LINK_IDLE;
     end
 
@@ -472,7 +514,8 @@ module kf_egr_read
       pend_state_r      <= PEND_IDLE;
       pend_cell_r       <= '0;
       pend_flush_r      <= 1'b0;
-      pend_urgent_r     <= 1'b0;
+      pend_lossless_r   <= 1'b0;
+      pend_hurry_r      <= 1'b0;
       early_state_r     <= EARLY_NONE;
       pend_cfg_r        <= '0;
       pend_meta_r       <= '0;
@@ -487,7 +530,9 @@ module kf_egr_read
       act_cell_idx_r    <= '0;
       act_word_r        <= '0;
       act_last_word_r   <= '0;
-      act_urgent_r      <= 1'b0;
+      act_lossless_r    <= 1'b0;
+      act_hurry_r       <= 1'b0;
+      sched_urgent_r    <= 1'b0;
       link_state_r      <= LINK_IDLE;
       link_next_r       <= '0;
       last_pending_r    <= '0;
@@ -499,7 +544,8 @@ module kf_egr_read
       pend_state_r      <= pend_state_nxt;
       pend_cell_r       <= pend_cell_nxt;
       pend_flush_r      <= pend_flush_nxt;
-      pend_urgent_r     <= pend_urgent_nxt;
+      pend_lossless_r   <= pend_lossless_nxt;
+      pend_hurry_r      <= pend_hurry_nxt;
       early_state_r     <= early_state_nxt;
       pend_cfg_r        <= pend_cfg_nxt;
       pend_meta_r       <= pend_meta_nxt;
@@ -514,7 +560,9 @@ module kf_egr_read
       act_cell_idx_r    <= act_cell_idx_nxt;
       act_word_r        <= act_word_nxt;
       act_last_word_r   <= act_last_word_nxt;
-      act_urgent_r      <= act_urgent_nxt;
+      act_lossless_r    <= act_lossless_nxt;
+      act_hurry_r       <= act_hurry_nxt;
+      sched_urgent_r    <= sched_urgent_nxt;
       link_state_r      <= link_state_nxt;
       link_next_r       <= link_next_nxt;
       last_pending_r    <= last_pending_nxt;
@@ -529,10 +577,13 @@ module kf_egr_read
   assign o_ready = ready_r;
   assign o_meta_rd_valid = (pend_state_r == PEND_META_REQ) || head_take;
   assign o_meta_rd_cell = head_take ? i_head_cell : pend_cell_r;
-  assign o_meta_rd_lossless = head_take ? head_urgent : pend_urgent_r;
+  assign o_meta_rd_lossless = head_take ? head_hurry : pend_hurry_r;
   assign o_link_rd_valid = (link_state_r == LINK_REQ);
   assign o_link_rd_cell = act_cell_r;
-  assign o_link_rd_lossless = act_urgent_r;
+  // Every link read of a port goes oldest first, so the next cell's link is
+  // back within a bound whatever the frame's class. Only the free engine's
+  // walks read links round robin.
+  assign o_link_rd_lossless = 1'b1;
   assign o_rel_valid = rel_valid_r;
   assign o_rel_cell = rel_cell_r;
   assign o_info_valid = info_valid_r;
@@ -545,7 +596,6 @@ module kf_egr_read
   assign o_flush_len = pend_meta_r.len;
   assign o_early_word = (early_state_r == EARLY_DONE);
   assign o_rd_pending = tag_count;
-  assign o_rd_urgent = 1'b0;
 
 `ifndef SYNTHESIS
   // Handshakes
@@ -585,6 +635,9 @@ module kf_egr_read
     (o_link_rd_valid && !i_link_rd_ready) |=> (o_link_rd_valid && $stable(
       o_link_rd_cell
   )));
+  a_rd_urgent_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_rd_valid && o_rd_urgent && !i_rd_ready) |=> o_rd_urgent);
   a_rd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_rd_valid && !i_rd_ready) |=> (o_rd_valid && $stable(
