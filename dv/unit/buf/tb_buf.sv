@@ -376,6 +376,7 @@ module tb_buf;
   int req_pct = 70;
   int flush_pct = 10;
   int max_out = 4;
+  int urgent_pct = 0;
 
   // Ingress ports
   int ia_state[NUM_PORTS];
@@ -666,6 +667,9 @@ module tb_buf;
             rd_req[d].cell_id = ea_cells[d][ea_word[d]/WORDS_PER_CELL];
             rd_req[d].word = WORD_IDX_W'(ea_word[d] % WORDS_PER_CELL);
             rd_req[d].lossless = fr_lossless[id];
+          end else if (rd_valid[d] && !rd_urgent[d] && chance(urgent_pct)) begin
+            // A waiting read may turn urgent, and stays so until its ready
+            rd_urgent[d] = 1'b1;
           end
           if ((ea_word[d] == words) && (ea_out[d] == 0) && !rd_valid[d]) begin
             ea_state[d] = EA_RELEASE;
@@ -901,6 +905,7 @@ module tb_buf;
     end
     wr_valid &= ~acc_wr;
     rd_valid &= ~acc_rd;
+    rd_urgent &= ~acc_rd;
     meta_rd_valid &= ~acc_meta;
     link_rd_valid &= ~acc_link;
     rel_valid &= ~acc_rel;
@@ -1926,6 +1931,208 @@ module tb_buf;
     end_test();
   endtask
 
+  // Urgent reads go ahead of lossless ones, oldest first by the cycle their
+  // request entered its flop, whenever they turned urgent. Ports 1, 2 and 3
+  // raise lossless reads and port 8 a best-effort read in cycle 0. In cycle 2
+  // port 8 turns urgent and port 7 raises an urgent best-effort read. With no
+  // write in the way one read is picked a cycle, so the readies come at
+  // +2 (1), +3 (2, the only lossless read against port 8's best-effort one),
+  // +4 (8, urgent and older than 7), +5 (7) and +6 (3).
+  task automatic test_urgent_first();
+    localparam int NUM_READERS = 5;
+    int ids[NUM_PORTS];
+    int reader[NUM_READERS];
+    int expect_at[NUM_READERS];
+    int ready_at[NUM_PORTS];
+    int t0;
+    start_test("urgent_first");
+    reader = '{1, 2, 8, 7, 3};
+    expect_at = '{2, 3, 4, 5, 6};
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      make_frame(p, 2, 1, 1'b0, 1'(p), 1'b1, ids[p]);
+      ready_at[p] = -1;
+    end
+    idle(2);
+    t0 = cyc + 1;
+    for (int i = 0; i < 20; i++) begin
+      begin_cycle();
+      if (i == 0) begin
+        for (int p = 1; p <= 3; p++) begin
+          rd_valid[p] = 1'b1;
+          rd_req[p].cell_id = fr_cells[ids[p]][0];
+          rd_req[p].word = WORD_IDX_W'(p);
+          rd_req[p].lossless = 1'b1;
+        end
+        rd_valid[8] = 1'b1;
+        rd_req[8].cell_id = fr_cells[ids[8]][1];
+        rd_req[8].word = '0;
+        rd_req[8].lossless = 1'b0;
+      end
+      if (i == 2) begin
+        check(rd_valid[8], "best-effort read of port 8 taken before it turned urgent");
+        rd_urgent[8] = 1'b1;
+        rd_valid[7] = 1'b1;
+        rd_req[7].cell_id = fr_cells[ids[7]][0];
+        rd_req[7].word = WORD_IDX_W'(2);
+        rd_req[7].lossless = 1'b0;
+        rd_urgent[7] = 1'b1;
+      end
+      end_cycle();
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (acc_rd[p]) ready_at[p] = cyc - t0;
+      end
+    end
+    for (int k = 0; k < NUM_READERS; k++) begin
+      check(ready_at[reader[k]] == expect_at[k], $sformatf(
+            "read of port %0d ready at +%0d, expected +%0d", reader[k], ready_at[reader[k]],
+            expect_at[k]));
+    end
+    idle(6);
+    check_reads_answered();
+    release_and_drain(ids, '1);
+    end_test();
+  endtask
+
+  // Ports 0 to 7 stream lossless writes into their own bank 0 cells and port
+  // 8 best-effort reads of bank 0, while port 9 raises an urgent best-effort
+  // read of a bank 0 word that nobody writes now and then. Without the flag
+  // the read would lose its bank to the lossless writes. As the oldest urgent
+  // read it waits at most one cycle, for a write picked before it was seen.
+  task automatic test_urgent_against_writes();
+    localparam int RUN = 400;
+    localparam int URGENT_PORT = 9;
+    int ids[NUM_PORTS];
+    int raised_at;
+    int next_raise;
+    int waited;
+    int urgent_reads;
+    int late_reads;
+    int writes;
+    logic [NUM_PORTS-1:0] writers;
+    writers = NUM_PORTS'(8'hFF);
+    start_test("urgent_against_writes");
+    make_bank0_frames(ids, writers);
+    raised_at = -1;
+    next_raise = 8;
+    urgent_reads = 0;
+    late_reads = 0;
+    writes = 0;
+    for (int i = 0; i < RUN; i++) begin
+      begin_cycle();
+      keep_raised(ids, writers, NUM_PORTS'(1 << 8), 1'b1, 8, 1, 1, 100);
+      if ((raised_at < 0) && (i == next_raise) && (i < RUN - 10)) begin
+        raised_at = i;
+        rd_valid[URGENT_PORT] = 1'b1;
+        rd_req[URGENT_PORT].cell_id = fr_cells[ids[URGENT_PORT]][0];
+        rd_req[URGENT_PORT].word = WORD_IDX_W'(rnd_range(0, 3));
+        rd_req[URGENT_PORT].lossless = 1'b0;
+        rd_urgent[URGENT_PORT] = 1'b1;
+      end
+      end_cycle();
+      writes += $countones(acc_wr);
+      if ((raised_at >= 0) && acc_rd[URGENT_PORT]) begin
+        waited = i - raised_at;
+        urgent_reads++;
+        if (waited > READY_LAT) late_reads++;
+        check(waited <= READY_LAT + 1, $sformatf(
+              "urgent read ready %0d cycles after it was raised", waited));
+        raised_at  = -1;
+        next_raise = i + rnd_range(1, 4);
+      end
+    end
+    drain_requests(100);
+    $display("tb_buf: %0d urgent reads against lossless writes, %0d waited for a write, %0d writes",
+             urgent_reads, late_reads, writes);
+    check(urgent_reads >= 40, "too few urgent reads");
+    check(late_reads > 0, "no urgent read met a write in its bank");
+    check(writes >= RUN / 2, "lossless writes starved");
+    check_reads_answered();
+    release_and_drain(ids, '1);
+    end_test();
+  endtask
+
+  // As in the held read test, ports 6 to 9 write lossless words of bank 0
+  // while ports 0 and 2 to 5 stream lossless reads of bank 0, which fills the
+  // holding buffer. Port 1 then reads the word of the last write taken, as a
+  // best-effort read flagged urgent. No other read is urgent, so it waits for
+  // none of the streaming reads, only for the drains of its bank up to its
+  // word and two more cycles.
+  task automatic test_urgent_held_read();
+    localparam int FILL = 40;
+    localparam int RUN = 60;
+    localparam int HELD_PORT = 1;
+    localparam int EXTRA = 2;
+    int ids[NUM_PORTS];
+    int next_word[NUM_PORTS];
+    logic [NUM_PORTS-1:0] writers;
+    logic [NUM_PORTS-1:0] readers;
+    cell_t last_cell;
+    int last_word;
+    int raised_at;
+    int ready_at;
+    int streamed;
+    int bound;
+    writers = NUM_PORTS'(10'b11_1100_0000);
+    readers = NUM_PORTS'(10'b00_0011_1101);
+    start_test("urgent_held_read");
+    make_bank0_frames(ids, '1);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      next_word[p] = 0;
+    end
+    last_word = -1;
+    last_cell = '0;
+    for (int i = 0; i < FILL; i++) begin
+      begin_cycle();
+      raise_stream_reads(ids, readers);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (writers[p] && !wr_valid[p]) begin
+          wr_valid[p] = 1'b1;
+          wr_req[p].cell_id = fr_cells[ids[p]][0];
+          wr_req[p].word = WORD_IDX_W'(next_word[p] % WORDS_PER_CELL);
+          wr_req[p].lossless = 1'b1;
+          wr_req[p].data = rnd_word();
+          next_word[p]++;
+        end
+      end
+      end_cycle();
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (acc_wr[p]) begin
+          last_cell = wr_req[p].cell_id;
+          last_word = int'(wr_req[p].word);
+        end
+      end
+    end
+    check(last_word >= 0, "no lossless write taken under streaming reads");
+    raised_at = -1;
+    ready_at = -1;
+    streamed = 0;
+    for (int i = 0; i < RUN; i++) begin
+      begin_cycle();
+      if (i == 0) begin
+        rd_valid[HELD_PORT] = 1'b1;
+        rd_req[HELD_PORT].cell_id = last_cell;
+        rd_req[HELD_PORT].word = WORD_IDX_W'(last_word);
+        rd_req[HELD_PORT].lossless = 1'b0;
+        rd_urgent[HELD_PORT] = 1'b1;
+        raised_at = cyc;
+      end
+      raise_stream_reads(ids, readers);
+      end_cycle();
+      if ((ready_at < 0) && ((acc_rd & readers) != '0)) streamed++;
+      if (acc_rd[HELD_PORT] && (ready_at < 0)) ready_at = cyc;
+    end
+    bound = READY_LAT + HOLD_WORDS + EXTRA;
+    $display("tb_buf: urgent held read ready after %0d cycles, %0d streaming reads meanwhile, bound %0d",
+             ready_at - raised_at, streamed, bound);
+    check(ready_at >= 0, "urgent held read never taken");
+    check((ready_at >= 0) && (ready_at - raised_at <= bound), $sformatf(
+          "urgent held read ready after %0d cycles, bound %0d", ready_at - raised_at, bound));
+    drain_requests(200);
+    check_reads_answered();
+    release_and_drain(ids, '1);
+    end_test();
+  endtask
+
   task automatic test_one_read_many_ports();
     int id;
     int seen_at;
@@ -2224,8 +2431,9 @@ module tb_buf;
   endtask
 
   task automatic test_random(input string name, input int cycles, input int start, input int cells,
-                             input int pct);
+                             input int pct, input int urgent = 0);
     start_test(name);
+    urgent_pct = urgent;
     start_pct = start;
     max_cells = cells;
     wr_pct = pct;
@@ -2233,6 +2441,7 @@ module tb_buf;
     pipe_pct = pct;
     alloc_pct = pct;
     run_agents(cycles);
+    urgent_pct = 0;
     end_test();
   endtask
 
@@ -2300,6 +2509,9 @@ module tb_buf;
     test_held_read_streams();
     test_lossless_two_lanes();
     test_oldest_first();
+    test_urgent_first();
+    test_urgent_against_writes();
+    test_urgent_held_read();
     test_one_read_many_ports();
     test_multicast_release();
     test_fin_count_zero();
@@ -2311,6 +2523,7 @@ module tb_buf;
     test_random("random_light", 20000, 10, 12, 80);
     test_random("random_backpressure", 20000, 30, 12, 35);
     test_random("random_short_frames", 20000, 60, 3, 90);
+    test_random("random_urgent", 20000, 60, 6, 90, 20);
     test_reset_mid_traffic();
 
     $display("tb_buf: %0d passed, %0d failed", tests_passed, tests_failed);
