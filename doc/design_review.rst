@@ -495,3 +495,99 @@ the burst and L is the cycle of the last beat in.
        may share the cycle. The note now states this, and the RTL is
        unchanged.
      - None of its own
+
+Own post parks
+--------------
+
+The parks of the frame pipeline, which let a lossless frame pass frames of
+its port that wait for an own post credit, were reviewed from the
+requirements, the microarchitecture note and the specification, with no RTL
+read. Every case needs edge frames faster than the 1 Gb/s line, because at
+line rate no frame waits for a credit. The figures are the reviewer's,
+worked by hand from the documents. L is the cycle of the last beat in.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - All eight edge ports send 60-byte frames to the ring at the full
+       stream rate in HSR mode until every park holds four frames. Port 0
+       then has a fifth frame at the port and a GOOSE frame to an idle edge
+       port behind it, inside the ingress port. The merge cannot see that
+       frame, so port 0's head waits its turn by age for the eighth credit
+       and the GOOSE frame leaves at L + 41 or later. When ports 1 to 7 send
+       lossless frames to the ring instead, they take every credit and no
+       bound follows.
+     - medium
+     - None yet. The fix needs the ingress port to tell the merge that a
+       lossless frame waits behind the frame it presents. The specification
+       now states that such a frame is not seen and that the park drains by
+       age, and the miss is in the README's known issues.
+     - ``test_own_load.py::test_lossless_behind_post_wait[full-30-*]``
+       (known failures, 47 and 59 cycles)
+   * - The specification said the oldest parked frame is served as lossless
+       while a lossless frame waits behind the parked frames, but the note
+       said the merge cannot see a lossless frame still in the ingress port.
+     - medium
+     - The specification now has a row for frames beyond the park and the
+       presented frame: they are not seen and promote nothing.
+     - None of its own (wording)
+   * - Ports 0, 1 and 2 each have two best-effort ring frames parked and
+       then send a GOOSE frame to the ring and an idle edge port, ending in
+       one cycle. Each GOOSE frame needs a credit after the parked frames of
+       its port, and the last one is taken after the ninth credit, at
+       L + 42 or later. The budget had no row for a credit wait.
+     - medium
+     - None in the design. The specification states that a lossless frame
+       that waits for credits is outside the 40-cycle bound and how the
+       credits are shared. The case is a known issue in the README. Posting
+       at the interlink's take instead of the pipeline would remove the
+       wait and needs its own review.
+     - ``test_own_load.py::test_lossless_meets_parked_frame[lossless]``
+       (an SV frame behind a parked GOOSE frame, 35 cycles)
+   * - The one-bank collision in HSR mode with port 0's head promoted: a
+       credit returns in the cycle the victim frame is offered, the promoted
+       head wins by age and the victim leaves at L + 41.
+     - medium
+     - The merge picks in three tiers: lossless frames that spend no credit,
+       then lossless frames that spend one with the promoted heads, then the
+       rest. An unused credit waits for the next cycle. Assertion
+       ``a_quick_first`` in ``kf_eof_merge``.
+     - ``test_targets.py::test_idle_port_pick_collision_one_bank``,
+       ``test_own_load.py::test_lossless_behind_post_wait``
+   * - "Served as a lossless frame" could be read as applying at admission,
+       where a promoted best-effort frame would then be kept over its
+       queue's threshold.
+     - low
+     - The specification says the promotion applies only to the frame
+       pipeline's pick and credits.
+     - None of its own (wording)
+   * - Two sentences had become false: frames are taken in the order their
+       last words reach the buffer, and no frame waits while the post queue
+       has room (a ninth frame that needs a credit waits for one).
+     - low
+     - Both sentences reworded.
+     - None of its own (wording)
+   * - A dropped frame behind a park is counted only when it leaves the
+       park.
+     - low
+     - The specification says so under Statistics.
+     - None of its own (wording)
+   * - The ingress stall once a park is full was not in the specification,
+       which said ``tready`` falls only briefly when the buffer is slow.
+     - low
+     - Frame delineation gives the port's capacity (the presented frame and
+       four parked ones) and the stall behind it.
+     - ``test_own.py::test_own_post_burst``
+   * - A parked frame of class c and a lossless frame of class c behind it
+       on the same port, and a parked GOOSE frame with an SV frame behind
+       it. The tag checks of the merge had never been shown to fire.
+     - low
+     - Directed test with both cases. Each was shown to fail on a copy
+       whose pass rule ignored the class or the parked lossless frame
+       (``a_class_order``, ``a_lossless_not_passed``).
+     - ``test_own_load.py::test_lossless_meets_parked_frame``
