@@ -180,6 +180,19 @@ Test plan
        ``test_latency_random.py``. One more run resets the block while three
        1 Gb/s ports are in mid-frame and seven full-rate ports read lossless
        frames, and checks a round before and after the reset
+   * - ``test_read_review.py``
+     - corners of the egress read priority with every egress MAC at 1 Gb/s
+       and directed, fixed stimulus. An HSR-tagged GOOSE frame with a VLAN
+       tag, both stripped toward an idle edge port, ends at every offset of
+       the pick period of eight busy ports. Ten single-cell GOOSE frames end
+       in one cycle with their first cells in the bank of the busy ports'
+       two-cell frames. Eight busy ports take GOOSE frames in one cycle with
+       their first cells in one bank while every ingress port writes
+       best-effort frames at 1 Gb/s, with ingress ``tready`` checked. A busy
+       port, at 1 Gb/s or at the full AXI rate from its second frame on,
+       takes a best-effort frame while nine full-rate ports read lossless
+       frames, and a GOOSE frame follows it. Checks are the gap check,
+       target 4 and, at the full rate, the frame's line time
    * - ``test_mode.py``
      - ``RED_CTRL.MODE`` written in each cycle of the passage of edge frames
        and redundant copies, for all six changes, with and without the
