@@ -184,7 +184,8 @@ Test plan
      - corners of the egress read priority with every egress MAC at 1 Gb/s
        and directed, fixed stimulus. An HSR-tagged GOOSE frame with a VLAN
        tag, both stripped toward an idle edge port, ends at every offset of
-       the pick period of eight busy ports. Ten single-cell GOOSE frames end
+       the pick period of eight busy ports, alone or with nine more lossless
+       frames whose first cells share its bank. Ten single-cell GOOSE frames end
        in one cycle with their first cells in the bank of the busy ports'
        two-cell frames. Eight busy ports take GOOSE frames in one cycle with
        their first cells in one bank while every ingress port writes

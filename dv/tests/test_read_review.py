@@ -187,9 +187,7 @@ def test_strip_start_idle_port(bench):
 
     def queue_round(number, delay):
         bench.wait(delay)
-        inner = frames.plain(STRIP_GOOSE - 6, 0xE1, number, tag=0xB30, da=frames.GOOSE_DA,
-                             vlan=(5, 100), ethertype=frames.ETYPE_GOOSE)
-        data = frames.with_hsr(inner, number + 1, 0xA)
+        data = strip_frame(number)
         return [(rm.NUM_EDGE, sender.tx(rm.NUM_EDGE, data, 1 << 0), data, 0)]
 
     rounds = collision_run(bench, sender, "strip_start", STRIP_BUSY, STRIP_SIZE,
@@ -203,6 +201,52 @@ def test_strip_start_idle_port(bench):
             if rx and len(rx.data) != len(data) - STRIPPED:
                 bench.problems.append(f"offset {offset}: {len(data)}-byte frame left with "
                                       f"{len(rx.data)} bytes")
+    bench.finish()
+
+
+# The same frame ending in one cycle with nine single-cell lossless frames, all first cells
+# in one bank: eight to the busy ports, which take them together at their next pick, and
+# one from interlink 9 to idle port 1
+
+STRIP_DESTINATIONS = {**{port: port + 2 for port in range(rm.NUM_EDGE)}, 9: 1}
+STRIP_ONE_BANK_BUSY = tuple(range(2, rm.NUM_PORTS))
+
+
+def strip_frame(number):
+    inner = frames.plain(STRIP_GOOSE - 6, 0xE1, number, tag=0xB30, da=frames.GOOSE_DA,
+                         vlan=(5, 100), ethertype=frames.ETYPE_GOOSE)
+    return frames.with_hsr(inner, number + 1, 0xA)
+
+
+def test_strip_start_one_bank(bench):
+    sender = Sender(bench)
+    line_setup(bench)
+    bench.cfg(rm.RED_CTRL, rm.MODE_HSR)
+    bench.port_cfg(0, rm.PORT_CTRL, CTRL | rm.VLAN_STRIP << rm.VLAN_SHIFT)
+    sender.steer(range(rm.NUM_PORTS), 0, 0xB20, 1)
+    bench.sync()
+
+    def queue_round(number, delay):
+        bench.wait(delay)
+        data = strip_frame(number)
+        lossless = [(rm.NUM_EDGE, sender.tx(rm.NUM_EDGE, data, 1 << 0), data, 0)]
+        for port, dest in STRIP_DESTINATIONS.items():
+            data = goose_like(STRIP_SIZE, port, number, 0xB28)
+            if port >= rm.NUM_EDGE:
+                data = frames.with_hsr(goose_like(STRIP_SIZE, 0xE2, number, 0xB28),
+                                       number + 1, 0xB)
+            lossless.append((port, sender.tx(port, data, 1 << dest), data, dest))
+        return lossless
+
+    rounds = collision_run(bench, sender, "strip_one_bank", STRIP_ONE_BANK_BUSY, STRIP_SIZE,
+                           sweep(line_cycles(STRIP_SIZE)), 94, queue_round)
+    check_banks(bench, rounds, lambda number: number % 2)
+    tails = Tails(bench.log)
+    for offset, _, lossless in rounds:
+        rx = tails.get(0, lossless[0][2])
+        if rx and len(rx.data) != len(lossless[0][2]) - STRIPPED:
+            bench.problems.append(f"offset {offset}: stripped frame left with {len(rx.data)} "
+                                  f"bytes")
     bench.finish()
 
 
