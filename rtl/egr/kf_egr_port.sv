@@ -127,6 +127,7 @@ module kf_egr_port
   logic   [           1:0] act_strip_r;
   logic   [           1:0] strip_beats;
   sched_t                  sched_base;
+  logic                    act_started;
 
   // Reader
   kf_egr_read #(
@@ -175,7 +176,8 @@ module kf_egr_port
       .o_flush_len       (flush_len),
       .o_early_word      (early_word),
       .i_sched_base      (sched_base),
-      .i_strip_beats     (act_strip_r)
+      .i_strip_beats     (act_strip_r),
+      .i_started         (act_started)
   );
 
   // Frame plans
@@ -297,6 +299,7 @@ module kf_egr_port
     if (send_bytes_r > SEND_BYTES_W'(act_len_r)) begin
       sched_base = sched_base + sched_t'(LINE_FRAME_GAP);
     end
+    act_started = send_bytes_r < SEND_BYTES_W'(act_len_r);
   end
 
   always_ff @(posedge i_clk) begin

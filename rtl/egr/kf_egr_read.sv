@@ -83,10 +83,12 @@ module kf_egr_read
     // Word 0 of the pending frame requested before its plan
     output logic o_early_word,
 
-    // Line time until a 1 Gb/s MAC reaches byte 0 of the active frame, and
-    // the beats its edit strips ahead of the body, from the frame's plan
+    // Line time until a 1 Gb/s MAC reaches byte 0 of the active frame, the
+    // beats its edit strips ahead of the body, from the frame's plan, and
+    // whether the MAC has taken the frame's first beat
     input sched_t       i_sched_base,
-    input logic   [1:0] i_strip_beats
+    input logic   [1:0] i_strip_beats,
+    input logic         i_started
 );
 
   // Releases can wait about a hundred cycles behind the free engine's walks
@@ -105,6 +107,13 @@ module kf_egr_read
   // and one for the line time the model rounds up.
   localparam int URGENT_BOUND = 23;
   localparam int URGENT_LINE = LINE_CYCLE * (URGENT_BOUND + 5);
+  // Word 1 of a frame whose first beat has not gone yet is due later, at the
+  // bound of a read that is not held. A busy port reads it while the frame
+  // in progress and the gap go out. At the full level it turns urgent at
+  // almost every frame start, ahead of the word 0 reads of other ports that
+  // take in the same cycle, and their first beats come late.
+  localparam int START_BOUND = 13;
+  localparam int START_LINE = LINE_CYCLE * (START_BOUND + 5);
 
   typedef enum logic [2:0] {
     PEND_IDLE,
@@ -387,8 +396,8 @@ module kf_egr_read
   always_comb begin
     sched_need = i_sched_base + sched_t'(BEATS_PER_WORD * BEAT_BYTES * LINE_BYTE) * sched_t'(act_word_r)
         - sched_t'(BEAT_BYTES * LINE_BYTE) * (sched_t'(i_strip_beats) + sched_t'(1));
-    sched_due = act_valid_r && !o_frame_valid && (act_word_r != '0)
-        && (sched_need <= sched_t'(URGENT_LINE));
+    sched_due = act_valid_r && !o_frame_valid && (act_word_r != '0) && (sched_need <= sched_t'(
+        (i_started || (act_word_r != frame_words_t'(1))) ? URGENT_LINE : START_LINE));
     sched_urgent_nxt = !rd_fire && (sched_urgent_r || sched_due);
   end
 
