@@ -95,9 +95,9 @@ Path of a frame
    later, and the egress port asks for the metadata and for the first word of
    the head cell in that same cycle. It then streams the other words,
    following the link RAM at each cell boundary, and releases the frame after
-   its last word. Only a lossless frame taken by an idle port marks its reads
-   lossless, because a busy port cannot start a frame before the one in
-   progress ends. The last word of a frame is read only when its release has
+   its last word. Every read of a lossless frame is lossless, and a read
+   turns urgent when a 1 Gb/s MAC would soon need its word (see Egress read
+   priority). The last word of a frame is read only when its release has
    room in an eight-entry FIFO in the reader. The free engine returns a chain
    one cell every three cycles, so when ten ports end long frames together
    their releases can wait about a hundred cycles. A two-entry FIFO then held
@@ -315,6 +315,11 @@ testbench holds the RTL to.
        t, two readies in t + 1
    * - Word read with ``ready`` in cycle r
      - Uses its bank in cycle r. Response flag and data in r + 3
+   * - Urgent word read (``i_rd_urgent`` high with ``i_rd_valid``) from cycle
+       t, with n older urgent reads waiting
+     - ``ready`` by t + 2 + n + 1, or by t + 2 + n + k + 2 when its word is
+       held with k held words of its bank up to and including its own. n is
+       at most nine and k at most eight
    * - Lossless word read of a held word raised in cycle t, with k held
        words of its bank up to and including its own and n older lossless
        reads waiting
@@ -346,8 +351,14 @@ class bit of the word read, valid with the request) of the metadata table,
 the link table and the banks are picked oldest first, by the cycle in which
 the request entered its flop. Requests that entered in one cycle go in port
 order, lowest first. The three arbiters use the same pick module
-(``kf_buf_pick``), so this order is the same in all of them. Best-effort
-reads are picked round robin, and only when no lossless read can be picked. One read serves every
+(``kf_buf_pick``), so this order is the same in all of them. Word reads have
+one tier more. An urgent read (``i_rd_urgent``) goes ahead of every lossless
+and best-effort read, and urgent reads among themselves go oldest first in
+the same age order. The flag may rise while the read waits, and the read then
+keeps its age, so it also goes ahead of urgent reads that entered their flops
+later. The flag waits in a flop of its own beside the request flop. Best-effort
+reads are picked round robin, and only when no urgent or lossless read can be
+picked. One read serves every
 flopped read of the picked cell (or word) at once. Because a metadata read
 and a word read raised together enter their flops together, a port that wins
 the metadata read among lossless readers also comes ahead of the younger
@@ -365,12 +376,15 @@ then arrives one cycle after its metadata.
 Each cycle the word arbiter picks at most one read and one write per bank.
 The writes picked in one cycle wait one cycle as slot writes and use their
 banks together with the read picked in the next cycle, so that read takes a
-bank without a slot write. Before it picks
+bank without a slot write. In the rules below an urgent read counts as a
+lossless read, and "oldest" means first in the order above, urgent reads
+first. Before it picks
 the writes, the arbiter keeps at most one bank free for the next read:
 
 #. If a lossless read is left waiting after this cycle's pick, the bank of
    the oldest such read is kept. That read is then picked in the next cycle,
-   because later requests are younger. Held reads (see below) count here
+   because later requests are younger, unless a read turns urgent in that
+   cycle and is picked instead. Held reads (see below) count here
    too, but keep no bank. When the oldest lossless read of a bank is held,
    that bank is kept for no younger read, so it goes to the drains.
 #. Otherwise, if no lossless read waits and best-effort reads are left
@@ -482,6 +496,76 @@ in a cycle without one, so their count writes never meet on the RAM's write
 port. The update stage forwards the last three writes, which the RAM read
 could not see yet. Releases of one frame in adjacent cycles therefore each
 take the count one lower, and exactly one of them frees the frame.
+
+Egress read priority
+--------------------
+
+A MAC at 1 Gb/s has nothing to send when the next word of its frame is late,
+and the frame goes out cut or with a bad FCS. Ports whose MACs take at the
+full AXI rate can keep the read path busy on their own (eight of them take a
+word a cycle), so the order of reads must give a started frame its words in
+time whatever the others read. Each egress reader therefore flags a word read
+as urgent when a 1 Gb/s line would soon need its word, and the word arbiter
+serves urgent reads first. A read belongs to one of three tiers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tier
+     - Word reads
+     - Order
+   * - Urgent
+     - Word 0 of a lossless frame taken by an idle port, and any read from
+       word 1 on once it is due (below)
+     - Oldest first
+   * - Lossless
+     - Every other word read of a lossless frame
+     - Oldest first
+   * - Best effort
+     - The rest
+     - Round robin
+
+The tables have no urgent tier. A metadata read is lossless only for a
+lossless frame taken by an idle port, as before. On a busy port the frame in
+progress covers it, and the table serves one metadata read per frame. With
+lossless metadata reads for busy ports too, the one-bank collision with
+copies of a redundant frame (``test_idle_port_pick_collision_twin``) took
+one to two cycles more. Every link read of a port is lossless, whatever the
+frame's class, so it waits for at most nine others, and only the free
+engine's link reads are best effort.
+
+The port keeps a model of a 1 Gb/s line fed by the beats its MAC takes. It
+is a count in 1/25 of a cycle, which every taken beat raises by 16 per byte,
+a last beat by 24 byte times more, and which falls by 25 every cycle but
+never below zero. A first beat restarts it at zero, so a MAC faster than the
+line carries no lead from one frame into the next. With the bytes still to
+send of the frames ahead, the count gives the line time until a 1 Gb/s MAC
+reaches any byte of the frame being read. Stored word k first shows in
+output beat 8k - s, where s is the beats that the edit strips ahead of the
+body (0 to 3, from the plan's shift, and 0 when tags are inserted). The MAC
+must find the word in the FIFO when it takes the beat before that one. The
+read of word k is due once that beat is at most 28 cycles of line time away:
+23 for the urgent read bound below, 4 from ready to the word FIFO, and 1
+because the model rounds the line time up to whole cycles. For example, in a
+frame without strips the MAC takes beat 15 at least 38.4 cycles after the
+first beat, so the read of word 2 is due from about 10 cycles after the
+first beat. Word 1 of a frame whose first beat the MAC has not taken yet is
+due at 18 cycles instead, the 13 cycles of a read that is not held and the
+same five. A busy port reads that word while the frame in progress and its
+gap go out. At 28 cycles it turned urgent at almost every frame start of a
+1 Gb/s port, ahead of the word 0 reads of other ports that took in the same
+cycle, and with every quantum at its minimum one first beat in 390 came 8
+cycles late (``test_first_beat_deadline_at_minimum_quantum``). The reader
+keeps the flag from the cycle after the read is due until its ready, so it
+never falls early. The schedule starts once the frame's plan is in.
+
+The word FIFO stays four words deep. A read of word k is raised once word
+k - 4 has left the FIFO, which at 1 Gb/s is 24 beats (61 cycles) before the
+MAC needs word k, so inside a frame a read waits 33 cycles at its own
+priority before it turns urgent. In normal traffic no read waits that long,
+and only a port whose reads are held off by others has urgent reads there.
+A deeper FIFO would not help at a frame start, which is where the budget
+below is tight, because there the words are missing, not the room.
 
 Changes from the first plan
 ---------------------------
@@ -615,10 +699,11 @@ busy ports take their next best-effort frames
      - 0
      - 0
    * - Metadata and word 0 raised with the head, request flops to ready
-       (lossless oldest first)
+       (metadata lossless, word 0 urgent, oldest first)
      - 2
      - 0 (one read serves the nine ports)
-     - up to 1 (busy ports read best effort)
+     - up to 1 (busy ports read their lossless frames as lossless and the
+       rest as best effort, and only due reads are urgent)
    * - Word read, ready to data through the output flop
      - 3
      - 0
@@ -634,8 +719,8 @@ busy ports take their next best-effort frames
      - up to 10 (the drains up to its word, at most eight, and 2)
 
 Alone the path to ``tvalid`` takes 22 cycles. The last row covers the
-reads of words 1 and 2, each of which must come before the word ahead of it
-has gone out, which takes about 20.5 cycles at 1 Gb/s. With the twenty final words in both banks,
+reads of words 1 and 2, which the read priority budget below follows to
+the MAC. With the twenty final words in both banks,
 the two lanes take them at about 1.5 a cycle. With all of them in bank 0 and
 best-effort readers of bank 0 (the busy ports), the bank is kept for a
 best-effort read every other cycle while the holding buffer has room, so
@@ -650,9 +735,107 @@ waits only for its own last word. So the frame taken last gets 22 + 17
 cycles, and one more for its word read among best-effort readers, which is
 40. Measured with ``make test``, the path takes 23 to 27 cycles to an
 idle port (``test_idle_port_latency``), 24 in the plan's worst case
-(``test_worst_case_latency``) and 28 to 35 in the collision. With the ten
-first cells in one bank (``test_idle_port_pick_collision_one_bank``) it takes
-28 to 40 cycles, so that case meets the bound with no cycle to spare. The
+(``test_worst_case_latency``) and 30 to 36 in the collision. With the
+ten first cells in one bank (``test_idle_port_pick_collision_one_bank``) it
+takes 34 to 40 cycles, so that case meets the bound with no cycle to spare.
+With copies of a redundant frame among the ten it takes 36 to 40, with a
+best-effort frame ahead on every port 40 after reset and up to 41 over the
+pick period of the busy ports, one more than the bound. The
 per-stage split under contention was taken from a probe of the buffer
 manager and was not measured again on the final RTL, so the rows of added
 cycles are bounds we derived, not figures.
+
+Read priority budget
+~~~~~~~~~~~~~~~~~~~~
+
+The urgent read bound counts from the cycle in which the reader finds a
+read due. The table adds up what an urgent read can wait for.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Cycles
+   * - Flag flop in the reader and urgent flop in the buffer manager
+     - 2
+   * - Pick and ready flop
+     - 1
+   * - A write picked before the read turned urgent, on its bank
+     - 1
+   * - Older urgent reads, at most one from each other port, because a port
+       has one word read waiting at a time and its next one is younger
+     - 9
+   * - Drains of its bank up to its word when the word is held, and two
+       cycles
+     - 10
+   * - Total
+     - 23
+
+A read that is not held is ready within 13 cycles. After the 23 the word
+needs 4 cycles to reach the FIFO and the model rounds up by one, which gives
+the due level of 28 cycles of line time. Only lossless words are ever held.
+
+*Frame continuity inside a frame.* A read turns due 28 cycles before the MAC
+needs its word and is then ready in time. The read of word k is raised once
+word k - 4 has left the FIFO, 61 cycles ahead at 1 Gb/s, so it turns urgent
+only when others hold it off, which is the case the urgent tier covers. The
+read of word k + 1 cannot be raised before the ready of word k. If that
+ready came at the last moment, word k + 1 is raised 19.5 cycles before it is
+needed and is ready within 13 cycles when its word is not held. A held word
+costs its bank's drains once, since the holding buffer drains in order, but
+two reads in a row of one frame that are both held and both behind nine
+urgent reads would exceed 19.5 cycles. We have not ruled this out. A word is
+held only for a short time after a lossless burst in its bank, so only the
+last words of a lossless frame that has just been written can be held.
+
+*Frame start.* The first beat of a frame goes out as soon as word 0 is in,
+and a 1 Gb/s MAC wants word 1 five to eight beats later, 10 to 17 cycles
+after the first beat depending on the bytes stripped. The read of word 1
+must then be ready 6 to 13 cycles after the first beat. On an idle port it
+is raised when the frame becomes active, two cycles before the first beat
+can be taken when the metadata read does not wait, and it is due one cycle
+later. From there it is ready after three cycles and its waits, which may
+be eleven cycles without strips, nine with a VLAN tag stripped, six with an
+HSR tag stripped and four with both. The bound allows 10, or 20 when the
+word is held. On a busy port the first beat comes at least 17 cycles after
+the take, because the frame in progress has at most 8 bytes left and the gap
+follows, and word 1 turns due 18 cycles before it is needed, which is
+enough for a read that is not held. So the bound is not met in every case at
+a frame start: an idle port whose edit strips a tag while nine other ports
+have urgent reads, and a lossless frame whose word 1 is still held. Holding
+the first beat until word 1 is ready closes both, but in our runs it cost
+one to three cycles in the one-bank collisions behind best-effort frames and
+with copies of a redundant frame, which have none to spare, so the design
+does not hold it.
+
+*Link reads.* A link read of a port is lossless, waits for at most nine
+older link reads, and is answered within 14 cycles. It is raised when the
+first word of a cell is ready and needed for the read of the first word of
+the next cell, which is raised at the earliest when that cell's first word
+has left the FIFO, about 60 cycles later at 1 Gb/s.
+
+*Load.* Ten 1 Gb/s MACs need 0.49 words a cycle against one read a cycle, so
+urgent reads do not pile up. An urgent read keeps its bank free for one
+cycle, as a lossless read does, and the ingress writes keep the two lanes
+and the holding buffers.
+
+*Target 4, idle port.* Word 0 of an idle port's lossless frame is urgent, so
+it comes before the reads of lossless frames on busy ports, which now read
+as lossless too, as the idle port's lossless reads came before the busy
+ports' best-effort reads before. A busy port's read is urgent only when it
+is due, which inside a frame at 1 Gb/s means it has waited 33 cycles, and at
+a frame start that word 1 is still missing 18 cycles before the MAC needs
+it. The rows of the lossless latency budget above are otherwise unchanged.
+
+*Target 4, busy port.* A lossless frame taken by a busy port reads as
+lossless, so full-rate MACs reading lossless frames on idle ports no longer
+hold its word 0 off, and the frame in progress keeps its 1 Gb/s pace, so it
+ends in its line time. The frame then waits for at most the frame in
+progress and its gap, as the interface specification states.
+
+*Line rate.* At line rate the ports read at most 0.53 words a cycle, reads
+wait only a few cycles, and inside a frame none turns due. When all ten
+ports take in one cycle, their reads of word 0 are not urgent and still go
+one a cycle, and the first-beat budget of Queues and scheduling in the
+interface specification holds as before. The reads of word 1 turn due only
+18 cycles before they are needed, when the word 0 reads are done.

@@ -620,6 +620,28 @@ add two cycles before each ready, and the one cycle more that a word read
 takes to answer. The cycle timing at the buffer manager's ports is given in
 the microarchitecture note, section Buffer manager timing.
 
+Frame continuity
+----------------
+
+Once an egress port has offered the first beat of a frame, ``tvalid`` stays
+high up to and including the beat with ``tlast``, as long as the port's MAC
+takes beats no faster than a 1 Gb/s line. Such a MAC takes a beat in a cycle
+in which its line is free, and a beat of b bytes then occupies the line for
+b x 16/25 cycles. The last beat of a frame adds 24 byte times for the FCS,
+preamble and gap. The rule holds whatever the MACs of the other ports take,
+the full AXI rate included, and whatever the ingress load and pause state.
+
+A MAC that takes beats faster than 1 Gb/s can see ``tvalid`` low inside a
+frame. The read path gives 20.48 Gb/s, while ten ports taking at the full
+AXI rate would need 25.6 Gb/s, so a port gets its words ahead of the others
+only as far as a 1 Gb/s line needs them. Every beat is offered no later than
+the cycle in which a 1 Gb/s line would take it, counting that line from the
+beats the MAC has actually taken in the frame. A MAC that never lets its
+line go idle therefore has the whole frame within the frame's line time at
+1 Gb/s from its first beat. For example, the last beat of a 1,518-byte frame
+that leaves unchanged is offered at most 971 cycles after the MAC took the
+first beat, the time a 1 Gb/s line takes for the 1,516 bytes ahead of it.
+
 Reset
 -----
 
