@@ -33,8 +33,10 @@ duplicate discard table handles HSR and PRP.
 - Parser for 802.1Q, HSR tag and PRP trailer, programmable GOOSE, SV and PTP
   EtherTypes, trust and default priority per port, priority-to-class table.
 - 2,048 cells of 128 bytes in two single-port banks, a word read and a
-  word write or two word writes per cycle, lossless reads oldest first,
-  frames stored once for every destination.
+  word write or two word writes per cycle, urgent and then lossless reads
+  oldest first, frames stored once for every destination.
+- Egress word reads turn urgent on a 1 Gb/s line schedule, so a frame that
+  has started at a 1 Gb/s MAC gets its words whatever the other ports read.
 - Admission with guaranteed pools per class, a shared pool with dynamic
   per-queue thresholds and a headroom pool. PFC per (port, class) pair with
   XOFF and XON, a per-port class-to-priority map, interlinks that never pause.
@@ -118,10 +120,11 @@ column is the requirement.
 | Duplicate discard with the table 75% occupied | no duplicate, no false discard | 3,072 live entries, 3,000 second copies: 0 duplicates, 0 false discards, 0 stash overflows | `make test` (`tb_ddt`, `test_occupancy`) |
 | Lossless frame to an idle port, last byte in to first byte out | 40 cycles | 23 to 27 cycles; 24 in the plan's worst case (redundant GOOSE to nine ports meeting nine best-effort frame ends) | `make test` (`test_idle_port_latency`, `test_worst_case_latency`) |
 | Lossless frame to a busy port | one maximum-size frame | 377 cycles, limit 426 | `make test` (`test_busy_port_latency`) |
-| Lossless frame to an idle port, ten 65-byte lossless frames ending in one cycle while eight busy ports pick their next frames together | 40 cycles | first cells split over both banks: 28 to 35 cycles to idle port 1 over the nine sources, 35 to port 0. All ten first cells in one bank: 28 to 40 cycles to idle port 1, 28 to 40 to port 0, over both banks and the nine sources | `make test` (`test_idle_port_pick_collision`, `test_idle_port_pick_collision_one_bank`) |
-| Lossless frames on random rounds: up to ten ending in one cycle, all in one bank or spread, 60 to 1,522 bytes, multicast GOOSE, copies of redundant frames, best-effort load on every port, pause on best-effort priorities, off, PRP, HSR and both in turn, register writes in flight; 12 runs of 20 rounds | 40 cycles to an idle port, one maximum-size frame (1,038 cycles) to a busy port | 31 to 37 cycles to idle ports, 725 to 946 to busy ports | `make test` (`test_lossless_latency_random`) |
-| Ten 65-byte lossless frames ending in one cycle in one bank, two of them copies of one redundant GOOSE frame | 40 cycles | 37 to 38 cycles without frames ahead; not met with a best-effort frame ahead on every port, 41 cycles after reset and 42 over the pick period | `make test` (`test_idle_port_pick_collision_twin`, `test_lossless_after_best_effort`, `test_lossless_after_best_effort_sweep`) |
-| Lossless frame to a busy 1 Gb/s port while eight idle full-rate ports read 1,518-byte lossless frames | one maximum-size frame: 1,038 cycles | not met: 1,149 to 1,209 cycles | `make test` (`test_busy_port_lossless_reads`) |
+| Lossless frame to an idle port, ten 65-byte lossless frames ending in one cycle while eight busy ports pick their next frames together | 40 cycles | first cells split over both banks: 30 to 35 cycles to idle port 1 over the nine sources, 35 to 36 to port 0. All ten first cells in one bank: 34 to 40 cycles to idle port 1, 34 to 40 to port 0, over both banks and the nine sources | `make test` (`test_idle_port_pick_collision`, `test_idle_port_pick_collision_one_bank`) |
+| Lossless frames on random rounds: up to ten ending in one cycle, all in one bank or spread, 60 to 1,522 bytes, multicast GOOSE, copies of redundant frames, best-effort load on every port, pause on best-effort priorities, off, PRP, HSR and both in turn, register writes in flight; 12 runs of 20 rounds | 40 cycles to an idle port, one maximum-size frame (1,038 cycles) to a busy port | 30 to 36 cycles to idle ports, 725 to 928 to busy ports, at most 18 cycles after the frame ahead (up to 307 before the urgent read tier) | `make test` (`test_lossless_latency_random`) |
+| Ten 65-byte lossless frames ending in one cycle in one bank, two of them copies of one redundant GOOSE frame | 40 cycles | 36 to 40 cycles without frames ahead; 40 cycles with a best-effort frame ahead on every port after reset; not met over the pick period, 41 cycles | `make test` (`test_idle_port_pick_collision_twin`, `test_lossless_after_best_effort`, `test_lossless_after_best_effort_sweep`) |
+| Lossless frame to a busy 1 Gb/s port while eight idle full-rate ports read 1,518-byte lossless frames | one maximum-size frame: 1,038 cycles | 844 cycles | `make test` (`test_busy_port_lossless_reads`) |
+| No gap inside a frame at a 1 Gb/s MAC (`tready` high, `tvalid` low) | none | none in the 117 runs of `test_latency_random.py`, `test_targets.py`, `test_pick.py`, `test_quantum.py`, `test_multicast.py` and the line-rate tests of `test_backpressure.py` and `test_own_load.py`; before the urgent read tier `test_busy_port_lossless_reads` had one | `make test` |
 | Lossless frame to a busy port that becomes eligible around the port's next pick, swept over the end of the frame in progress | one maximum-size frame: 1,038 cycles at 1 Gb/s, 424 at full AXI rate | 1,022 to 1,026 cycles at 1 Gb/s, 408 to 409 at full AXI rate | `make test` (`test_busy_port_pick_ahead`, `test_pick.py`) |
 | RTL line and branch coverage, top-level tests | 90% | 99.3% of lines, 99.3% of branches, 34 of 34 cover points of the test plan reached | `make coverage` |
 | Proofs at reduced sizes | pass | 12 of 12 tasks: scheduler wait bound and free list unbounded, buffer cells and counts bounded at depth 13 to 19, duplicate discard exactly-once bounded at depth 20 | `make formal` |
@@ -165,27 +168,24 @@ column is the requirement.
 - Hold is negative (-0.942 ns at the slow corner) at the inputs of the SRAM
   macros in the full-size synthesis, before there is a clock tree.
   `make synth` reports it and leaves it to the layout flow's hold repair.
-- At full AXI rate, nine idle ports reading nine lossless maximum-size frames
-  need more than one word read a cycle, and their reads are lossless, so a
-  busy port's best-effort frame can get no words for hundreds of cycles and
-  its `tvalid` can fall inside the frame. At 1 Gb/s the same load needs 0.44
-  words a cycle. A lossless frame taken by a busy port reads as best effort
-  too, so target 4 is missed on busy ports: with eight idle full-rate ports
-  reading 1,518-byte lossless frames, a GOOSE frame on busy 1 Gb/s port 1
-  leaves up to 1,209 cycles after its last byte in, against 1,038 for one
-  maximum-size frame (`test_busy_port_lossless_reads`). In the random
-  latency rounds some frames on busy 1 Gb/s ports, lossless ones included,
-  take up to 247 cycles longer than their line time because `tvalid` falls
-  inside them. No test checks this.
-- Target 4 is missed on idle ports. When ten 65-byte lossless frames end in
-  one cycle with their cells in one bank, two of them copies of one redundant
-  GOOSE frame from the interlinks, and every port sent a best-effort frame
-  just before, an idle interlink sends its frame 41 cycles after its last
-  byte in, and 42 in a sweep over the pick period of the busy ports
-  (`test_lossless_after_best_effort`, `test_lossless_after_best_effort_sweep`).
-  The same collision without the frames ahead takes up to 38 cycles
-  (`test_idle_port_pick_collision_twin`), and the one-bank collision without
-  the copies up to 40.
+- Target 4 is missed on idle ports in one case. When ten 65-byte lossless
+  frames end in one cycle with their cells in one bank, two of them copies of
+  one redundant GOOSE frame from the interlinks, and every port sent a
+  200-byte best-effort frame just before, an idle port sends its frame up to
+  41 cycles after its last byte in over a sweep of the busy ports' pick
+  period (`test_lossless_after_best_effort_sweep`). After reset the same
+  collision takes 40 cycles (`test_lossless_after_best_effort`), and without
+  the frames ahead 36 to 40 (`test_idle_port_pick_collision_twin`, 37 to 38
+  before the urgent read tier).
+- With every egress port serving two line-rate multicast sources, ingress
+  port 0 stalls for 10 cycles and port 9 for 1 (`test_multicast_sweep[1]`).
+  The test passed before the urgent read tier, and the cause is not traced.
+- The frame continuity rule of the specification is not proven in every case
+  at a frame start: an idle port whose edit strips a tag while nine other
+  ports have urgent reads, and a lossless frame whose word 1 is still in a
+  holding buffer. Inside a frame, two held reads in a row of one frame, each
+  behind nine urgent reads, are not ruled out either. No test has shown a gap
+  (Read priority budget in the microarchitecture note).
 - With a MAC that takes a beat every cycle, the pick window leaves a gap of
   about 5 to 7 cycles between frames. Line rate holds.
 - The waived mutants m25 and m35 add a loop pass past the end of a vector.
