@@ -591,3 +591,93 @@ worked by hand from the documents. L is the cycle of the last beat in.
        whose pass rule ignored the class or the parked lossless frame
        (``a_class_order``, ``a_lossless_not_passed``).
      - ``test_own_load.py::test_lossless_meets_parked_frame``
+
+Egress read priority
+--------------------
+
+The read priority with its urgent tier was reviewed from the requirements,
+the microarchitecture note and the specification, with no RTL read. The
+figures are the reviewer's, worked by hand from the documents, and none of
+the faults below is fixed in the design yet. F is the cycle of a frame's
+first beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - An idle edge port takes a lossless HSR-tagged GOOSE frame whose VLAN
+       tag it strips (10 bytes ahead of the body), with nine older urgent
+       reads waiting. The read of word 1 is due at F - 1 and may be ready
+       at F + 12, so the word reaches the FIFO after the 1 Gb/s MAC wants
+       beat 5 at F + 12.8. The same holds for a held word 1 on a busy port,
+       which may take 23 cycles against 18, and for a busy port whose
+       best-effort word 0 came after its gap.
+     - high
+     - None yet. Holding the first beat until word 1 is in was tried and
+       cost the one-bank collision up to three cycles. The nine waiting
+       urgent reads cannot be built with ten ports, because starving a
+       1 Gb/s port's reads takes eight full-rate readers. The directed
+       cases show no gap.
+     - ``test_read_review.py::test_strip_start_idle_port`` and
+       ``test_strip_start_one_bank`` (no gap, 25 and 30 cycles)
+   * - An older urgent read of a held word closes its bank to younger reads
+       that are not held, so a younger urgent read waits for the drains up
+       to the older read's word (up to ten cycles more than its own bound).
+       With four such reads a 1 Gb/s MAC sees a gap at a frame start.
+     - high
+     - None yet. The wait must count in the urgent read bound and the due
+       levels, or a held read must not close its bank to younger urgent
+       reads. The directed case shows no gap, but target 4 is missed at the
+       idle ports.
+     - ``test_read_review.py::test_held_word_one_bank`` (known failure, up
+       to 52 cycles against 40)
+   * - Every read of a lossless frame now keeps its bank while it waits. When
+       eight or nine busy ports take lossless frames in one cycle with their
+       head cells in one bank, that bank is kept for 24 to 36 cycles. Writes
+       of the bank wait, which can make ingress ``tready`` fall at 1 Gb/s
+       pacing and push the one-bank collision to 56 to 64 cycles.
+     - medium
+     - None yet. Candidates: a limit on consecutive kept cycles of one bank,
+       or keeping a bank only for urgent reads. The directed case did not
+       reproduce it (``tready`` never fell, 30 cycles to the idle port).
+     - ``test_read_review.py::test_kept_bank_writes``
+   * - A busy 1 Gb/s port took best-effort frame B, and nine full-rate ports
+       read queued lossless frames at 1.125 words a cycle. B's word 0 is
+       never urgent, so B does not start and a lossless frame behind it
+       waits far past one maximum-size frame.
+     - medium
+     - None yet. Word 0 of a frame taken ahead of a waiting lossless frame
+       could be read as lossless or urgent.
+     - ``test_read_review.py::test_starved_best_effort_line`` and
+       ``test_starved_best_effort_full`` (known failures, 3,480 and 2,879
+       cycles against 1,038)
+   * - The lossless latency budget counts neither older urgent reads at the
+       idle port's word 0 nor urgent word 1 reads of busy ports in the
+       one-bank collision, which has no cycle to spare.
+     - medium
+     - None yet in the budget. The collision behind best-effort frames
+       takes 41 cycles over a sweep of the pick period.
+     - ``test_targets.py::test_idle_port_pick_collision_one_bank``,
+       ``test_latency_random.py::test_lossless_after_best_effort_sweep``
+       (known failure)
+   * - Two reads in a row of one frame, both held and both behind older
+       urgent reads, leave a gap when the older urgent reads and the held
+       words ahead add up to 14 or more. The note left this open.
+     - medium
+     - None yet.
+     - None (no stimulus reaching it was found)
+   * - The specification's 1 Gb/s MAC can be read three ways (the line free
+       for the whole cycle, from the take, or continuously).
+     - low
+     - The specification defines the MAC by cumulative line time, as the
+       testbench's line-paced MAC does.
+     - Every top-level test (continuity check)
+   * - The continuity rule had no exception for a reset in mid-frame.
+     - low
+     - The frame cut by reset ends with the abort beat after reset, which
+       the specification states.
+     - ``test_mixed_rate.py::test_mixed_rate_reset``

@@ -669,11 +669,15 @@ Frame continuity
 
 Once an egress port has offered the first beat of a frame, ``tvalid`` stays
 high up to and including the beat with ``tlast``, as long as the port's MAC
-takes beats no faster than a 1 Gb/s line. Such a MAC takes a beat in a cycle
-in which its line is free, and a beat of b bytes then occupies the line for
-b x 16/25 cycles. The last beat of a frame adds 24 byte times for the FCS,
-preamble and gap. The rule holds whatever the MACs of the other ports take,
-the full AXI rate included, and whatever the ingress load and pause state.
+takes beats no faster than a 1 Gb/s line. That line is counted in time. A
+beat of b bytes occupies it for b x 16/25 cycles from the moment the line
+became free, the last beat of a frame adds 24 byte times for the FCS,
+preamble and gap, and the MAC takes its next beat in the first cycle that
+starts at or after the line is free again. A beat taken in that cycle keeps
+the fraction of a cycle, so the line does not drift. The rule holds whatever
+the MACs of the other ports take, the full AXI rate included, and whatever
+the ingress load and pause state. A reset in mid-frame ends the frame
+instead, and the abort beat after reset closes it (see Reset).
 
 A MAC that takes beats faster than 1 Gb/s can see ``tvalid`` low inside a
 frame. The read path gives 20.48 Gb/s, while ten ports taking at the full
