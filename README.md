@@ -188,6 +188,22 @@ column is the requirement.
   holding buffer. Inside a frame, two held reads in a row of one frame, each
   behind nine urgent reads, are not ruled out either. No test has shown a gap
   (Read priority budget in the microarchitecture note).
+- Target 4 is missed on busy ports when full-rate readers hold the read
+  path. A best-effort frame that a busy port took in its pick window reads
+  word 0 as best effort, which is never urgent, so while nine full-rate
+  ports read queued lossless frames (1.125 words a cycle) it does not start,
+  and a GOOSE frame behind it waits 3,480 cycles at a 1 Gb/s MAC and 2,879
+  at a full-rate MAC, against 1,038 (`test_read_review.py::
+  test_starved_best_effort_line`, `test_starved_best_effort_full`).
+- Target 4 is missed at idle ports when ten single-cell GOOSE frames end in
+  one cycle in the bank where eight busy ports start their next frames:
+  up to 52 cycles (`test_read_review.py::test_held_word_one_bank`). An older
+  urgent read of a held word closes its bank to younger reads until the
+  drains reach its word, which no budget counts.
+- A test draft whose full-rate lossless readers were fed from sources that
+  ignore pause saw one or two lossless frames per port dropped by admission
+  (`DROP_ADMIT`) where the model drops none. Which of the two follows the
+  specification was not worked out, and no test covers the case.
 - With a MAC that takes a beat every cycle, the pick window leaves a gap of
   about 5 to 7 cycles between frames. Line rate holds.
 - The waived mutants m25 and m35 add a loop pass past the end of a vector.
