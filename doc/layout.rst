@@ -357,6 +357,22 @@ overflow (28.7 % of the routing resources used). Its detailed route went
 from 31,309 violations after the first iteration to 26,546 after the second
 and had not finished when the runs had to end, so it gives no routed figure.
 
+A second run of the same RTL and floorplan, stopped by design after two
+detailed route iterations to read its violations, shows the cause. Global
+route used Metal2 to 51.8 % and Metal3 to 45.9 %, but Metal4 only to 12.3 %
+and Metal5 to 5.9 %. The first iteration took 2 hours 8 minutes on four
+threads and ended with 35,818 violations, of which 19,017 were Metal2
+shorts, 5,374 Metal2 spacing, 5,209 Metal3 shorts and 2,467 Metal2
+rechecks. The register block is almost all flops with short nets to its
+2,849 port pins, and the platform cuts every layer's global route capacity
+by only 5 %, so the global router put most of that wiring on Metal2, where
+the cell pins leave few free tracks. The floorplan was not the problem: the
+port pins are spread evenly along all four sides at about 1.2 per um. The
+unit now gets half of Metal2's tracks in global route
+(``KF_METAL2_ADJUSTMENT`` in ``syn/fastroute.tcl``) and a placement density
+of 0.55 against its 48 % utilization, both in ``syn/config.mk``. No run has
+been made with these settings yet.
+
 ``kf_queue_mgr`` was routed in 49 minutes. Before its report step a comment
 in ``syn/constraint.sdc`` of its clone changed, and since the flow's make
 rules make every step depend on the SDC, the report step started the flow

@@ -45,6 +45,15 @@ export VERILOG_TOP_PARAMS = STASH 8
 # With the platform's 80 um the global route overflowed in the channels.
 export MACRO_PLACE_HALO = 40 60
 endif
+# The register block's first detailed route ended its first iteration with
+# 35,818 violations, 24,391 of them shorts and spacing on Metal2, while the
+# global router had filled Metal2 to 52 % and Metal4 and Metal5 to 12 % and
+# 6 %. Metal2 gets half its tracks in global route and the cells are spread
+# closer to the die's 48 % utilization.
+ifeq ($(KF_UNIT),kf_regs)
+export KF_METAL2_ADJUSTMENT = 0.5
+export PLACE_DENSITY = 0.55
+endif
 KF_SOURCES = { grep '^rtl/common/' rtl/kf_tm.f; echo '-f rtl/$(KF_UNIT_DIR)/$(KF_UNIT_DIR).f'; }
 endif
 
@@ -133,6 +142,7 @@ endif
 export MAKE_TRACKS = $(KF_ROOT)/syn/tracks.tcl
 
 # Layout, used by make pnr
+export FASTROUTE_TCL = $(KF_ROOT)/syn/fastroute.tcl
 export HOLD_SLACK_MARGIN = 0.2
 export PRE_CTS_TCL = $(KF_ROOT)/syn/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(KF_ROOT)/syn/repair.tcl
