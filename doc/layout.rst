@@ -357,8 +357,9 @@ overflow (28.7 % of the routing resources used). Its detailed route went
 from 31,309 violations after the first iteration to 26,546 after the second
 and had not finished when the runs had to end, so it gives no routed figure.
 
-A second run of the same RTL and floorplan, stopped by design after two
-detailed route iterations to read its violations, shows the cause. Global
+A second run of the same RTL and floorplan, set to end after two detailed
+route iterations so that its violations could be read, shows the cause. Its
+second iteration had not finished when the runs had to end. Global
 route used Metal2 to 51.8 % and Metal3 to 45.9 %, but Metal4 only to 12.3 %
 and Metal5 to 5.9 %. The first iteration took 2 hours 8 minutes on four
 threads and ended with 35,818 violations, of which 19,017 were Metal2
