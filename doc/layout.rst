@@ -866,13 +866,17 @@ constraint because the unit runs cannot know the top-level tree.
 Not run
 -------
 
-On the final RTL ``kf_sched``, ``kf_eof_pipe``, ``kf_stats``,
-``kf_queue_mgr`` and ``kf_admit`` (at five ports) finished their layouts
-and pass. ``kf_buf_mgr``, ``kf_ddt``, ``kf_regs``, ``kf_ing_port``,
-``kf_egr_port`` and ``kf_egr_port_ring`` have no routed timing, DRC count or
-unrouted net count of the final RTL. ``make pnr`` does not lay out the top
+On the final RTL ``kf_sched``, ``kf_stats``, ``kf_queue_mgr`` and
+``kf_admit`` (at five ports) finished their layouts and pass.
+``kf_eof_pipe`` passed before the own-post parks were added to it.
+``kf_buf_mgr``, ``kf_ddt``, ``kf_regs``, ``kf_eof_pipe``, ``kf_ing_port``,
+``kf_ing_port_ring``, ``kf_egr_port`` and ``kf_egr_port_ring`` have no
+routed timing, DRC count or unrouted net count of the final RTL. The last
+``kf_ddt`` run passed global route with 120 um macro channels and had
+reached 30 % of its first detailed route iteration, with 13,474
+violations, when the runs had to end. ``make pnr`` does not lay out the top
 level, and
-nothing checks the paths between units. The interlink ingress port (port 8)
-is not laid out. The layout is checked by the router's DRC and a power grid
+nothing checks the paths between units. The interlink ingress port (port 8) is
+configured as ``kf_ing_port_ring`` and has not been run. The layout is checked by the router's DRC and a power grid
 connectivity check only. Neither the GDS merge nor KLayout DRC, LVS or IR
 drop analysis is run.
