@@ -10,7 +10,8 @@ The ten ingress ports, egress ports and schedulers differ only in their
 interlink is the exception. It inserts the HSR tag or PRP trailer, which an
 edge port never does, so it runs as a unit of its own (``kf_egr_port_ring``,
 port 8). The ingress port runs as port 0, an edge port, which contains the
-pause logic that an interlink port drops.
+pause logic that an interlink port drops, and as port 8
+(``kf_ing_port_ring``) without it.
 
 .. list-table::
    :header-rows: 1
@@ -21,6 +22,10 @@ pause logic that an interlink port drops.
      - Macros
    * - ``kf_ing_port``
      - ingress port 0
+     - ``rtl/ing/ing.f``
+     - none
+   * - ``kf_ing_port_ring``
+     - ingress port 8
      - ``rtl/ing/ing.f``
      - none
    * - ``kf_egr_port``
