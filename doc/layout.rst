@@ -878,8 +878,8 @@ On the final RTL ``kf_sched``, ``kf_stats``, ``kf_queue_mgr`` and
 ``kf_ing_port_ring``, ``kf_egr_port`` and ``kf_egr_port_ring`` have no
 routed timing, DRC count or unrouted net count of the final RTL. The last
 ``kf_ddt`` run passed global route with 120 um macro channels and had
-reached 30 % of its first detailed route iteration, with 13,474
-violations, when the runs had to end. ``make pnr`` does not lay out the top
+reached 80 % of its first detailed route iteration, with 40,226
+violations, after about four hours on four threads. ``make pnr`` does not lay out the top
 level, and
 nothing checks the paths between units. The interlink ingress port (port 8) is
 configured as ``kf_ing_port_ring`` and has not been run. The layout is checked by the router's DRC and a power grid

@@ -154,7 +154,7 @@ column is the requirement.
   pick has an urgent tier, but the unit (about 88,000 cells) has not been
   placed since. `kf_ddt` at eight stash entries passed global route with
   120 um macro channels and was in detailed route when the runs had to end
-  (13,474 violations at 30 % of its first iteration). `kf_regs` had 35,818
+  (40,226 violations at 80 % of its first iteration). `kf_regs` had 35,818
   violations after its first detailed route iteration, almost all on
   Metal2, because global route filled Metal2; it now gets a Metal2 capacity
   cut and a lower placement density (`syn/config.mk`), not yet run.
