@@ -82,8 +82,9 @@ as `JOBS`, which defaults to the number of cores. CI runs `bash .ci/run`,
 which installs tshark and Python's venv module from the distribution, puts
 scapy, pytest and pytest-xdist into a virtual environment under `build/venv`
 (`make venv`, which the Python targets make on their own) and then runs
-`make lint elab test mutants formal coverage`, which took 33 minutes on
-eight cores with an empty HOME on a clean clone, beside two layout runs.
+`make lint elab test mutants formal coverage`. On eight cores with an empty
+HOME on a clean clone, beside two layout runs, lint, elab and test took 38
+minutes and the mutants 31 more.
 
 | Target | What it runs |
 |---|---|
