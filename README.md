@@ -129,7 +129,7 @@ column is the requirement.
 | Lossless frame to a busy 1 Gb/s port while eight idle full-rate ports read 1,518-byte lossless frames | one maximum-size frame: 1,038 cycles | 844 cycles | `make test` (`test_busy_port_lossless_reads`) |
 | No gap inside a frame at a 1 Gb/s MAC (`tready` high, `tvalid` low) | none | none in the 117 runs of `test_latency_random.py`, `test_targets.py`, `test_pick.py`, `test_quantum.py`, `test_multicast.py` and the line-rate tests of `test_backpressure.py` and `test_own_load.py`; before the urgent read tier `test_busy_port_lossless_reads` had one | `make test` |
 | Lossless frame to a busy port that becomes eligible around the port's next pick, swept over the end of the frame in progress | one maximum-size frame: 1,038 cycles at 1 Gb/s, 424 at full AXI rate | 1,022 to 1,026 cycles at 1 Gb/s, 408 to 409 at full AXI rate | `make test` (`test_busy_port_pick_ahead`, `test_pick.py`) |
-| RTL line and branch coverage, top-level tests | 90% | 99.3% of lines, 99.3% of branches, 34 of 34 cover points of the test plan reached | `make coverage` |
+| RTL line and branch coverage, top-level tests | 90% | 99.3% of lines, 99.3% of branches, 34 of 34 cover points of the test plan reached, measured before the urgent read tier and the own-post parks; not measured on this RTL | `make coverage` |
 | Proofs at reduced sizes | pass | 12 of 12 tasks: scheduler wait bound and free list unbounded, buffer cells and counts bounded at depth 13 to 19, duplicate discard exactly-once bounded at depth 20 | `make formal` |
 | Murphi models of the duplicate discard | no error | 642,072 and 9,837,841 states, no error | `make model` |
 | Layout of every unit on IHP SG13G2, routed, both corners, after extraction | every net routed, no router DRC violation, no negative setup or hold slack | not met. On the final RTL four units pass: `kf_sched`, `kf_stats`, `kf_queue_mgr` and `kf_admit` at five ports, all with 0 DRC and 0 unrouted nets, worst setup +0.095 ns slow (`kf_admit`), worst hold +0.021 ns slow and +0.031 ns fast. `kf_eof_pipe` passed before its own-post parks. `kf_buf_mgr` has not been placed since its capture and read pick changes. `kf_ddt` at eight stash entries passed global route with 120 um channels and had not finished detailed route. `kf_regs` had 35,818 violations, mostly Metal2, after its first detailed route iteration. The ingress and egress ports were not laid out on the final RTL (`doc/layout.rst`) | `make pnr` |
