@@ -389,7 +389,7 @@ Reduced sizes
 ~~~~~~~~~~~~~
 
 The requirements let a unit past 40,000 cells be laid out at a reduced size.
-Two units are, set in ``syn/config.mk`` through the flow's
+Three units are, set in ``syn/config.mk`` through the flow's
 ``VERILOG_TOP_PARAMS``:
 
 .. list-table::
@@ -413,12 +413,21 @@ Two units are, set in ``syn/config.mk`` through the flow's
      - 22,763
      - two full-size runs, of the RTL that wrote whole rows, were stopped in
        global route, the second after more than two hours there
+   * - ``kf_buf_mgr``
+     - ``NUM_PORTS`` 5
+     - 88,029
+     - 34,054
+     - one full-size run failed global route after 4.3 hours, and the unit
+       has since grown past twice the 40,000 cells
 
 At five ports admission keeps every per-port and per-queue structure, five
 of each, and five edge ports with their pause pairs, and its configuration
 input stays at full width. The duplicate discard table keeps its sets, ways,
 sub-tables and 24 macros, and its compare and verdict at full size. Only the
-stash in flops shrinks from 32 entries to 8.
+stash in flops shrinks from 32 entries to 8. The buffer manager keeps its 26 macros, its
+2,048 cells with their link, metadata and reference count tables, and its
+free lists. Its per-port request flops, picks and age order shrink to five
+ports. The five-port buffer manager has not been laid out yet.
 
 At five ports the global route of ``kf_admit`` had no overflow on any layer
 (12.0% of the routing resources used), and its detailed route went from

@@ -35,6 +35,12 @@ endif
 ifeq ($(KF_UNIT),kf_admit)
 export VERILOG_TOP_PARAMS = NUM_PORTS 5
 endif
+# The buffer manager has 88,029 cells at full size, past the same limit, and
+# 34,054 at five ports. Its 26 macros and the cell count stay at full size,
+# and the per-port request flops and picks shrink to five ports.
+ifeq ($(KF_UNIT),kf_buf_mgr)
+export VERILOG_TOP_PARAMS = NUM_PORTS 5
+endif
 # The duplicate discard table has 43,000 cells at full size, and its two
 # full-size runs stopped in global route. It is laid out with 8 stash
 # entries instead of 32. The sets, ways, sub-tables and their macros, and
