@@ -62,9 +62,7 @@ module kf_admit_pfc
 
   // Pair of the charge in flight
   logic      [PAIR_PORTS-1:0][NUM_CLASSES-1:0] charged;
-  pool_cnt_t                                   charged_used;
-  logic                                        charged_over;
-  logic                                        charged_low;
+  pool_cnt_t                                   xon_less;
 
   // Pair levels with that charge
   logic      [PAIR_PORTS-1:0][NUM_CLASSES-1:0] pair_over;
@@ -113,23 +111,26 @@ module kf_admit_pfc
   // leaving XOFF by a credit could drop the request for one cycle before
   // another pair on the same wire priority enters by a charge.
   always_comb begin
-    charged_used = '0;
     for (int p = 0; p < PAIR_PORTS; p++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         charged[p][c] = i_charge_valid && (int'(i_charge_port) == p) && (int'(i_charge_class) == c);
-        charged_used = charged_used | (charged[p][c] ? pair_used_r[p][c] : '0);
       end
     end
-    charged_over = charged_used >= i_cfg.xoff;
-    charged_low  = ((POOL_W + 1)'(charged_used) + 1'b1) < (POOL_W + 1)'(i_cfg.xon);
   end
 
-  // XOFF state per pair
+  // XOFF state per pair. Every pair compares its own count, and the charge in
+  // flight only selects the equal case, so no count passes a mux of all the
+  // pairs before its compare. A charged count reaches XON when it is one
+  // below it (xon_less wraps for an XON of zero, which no count is below).
+  assign xon_less = i_cfg.xon - 1'b1;
+
   always_comb begin
     for (int p = 0; p < PAIR_PORTS; p++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        pair_over[p][c] = charged[p][c] ? charged_over : (pair_used_r[p][c] > i_cfg.xoff);
-        pair_low[p][c]  = charged[p][c] ? charged_low : (pair_used_r[p][c] < i_cfg.xon);
+        pair_over[p][c] = (pair_used_r[p][c] > i_cfg.xoff) ||
+            (charged[p][c] && (pair_used_r[p][c] == i_cfg.xoff));
+        pair_low[p][c]  = (pair_used_r[p][c] < i_cfg.xon) &&
+            !(charged[p][c] && (pair_used_r[p][c] == xon_less));
         pair_held[p][c] = (pair_head_r[p][c] != '0) || (charged[p][c] && i_charge_head);
         if (xoff_r[p][c]) begin
           xoff_nxt[p][c] = !(pair_low[p][c] && !pair_held[p][c]);
