@@ -308,9 +308,11 @@ The pair counters in ``kf_admit_pfc`` take a free credit in the next cycle,
 but a charge only in the second cycle after its pool choice, because the
 charge waits in the grant flop first. So that the pause request never sees a
 credit without the charge of the same cycle, the XOFF update adds the charge
-in the grant flop to its own pair. One select picks that pair's count out of
-the 64 and compares it, plus one, against ``xoff`` and ``xon``, and the headroom
-test of that pair sees the charged headroom cell. A charge and a credit of
+in the grant flop to its own pair. Every pair compares its own count against
+``xoff`` and ``xon``, and the charge only turns the equal case (a count equal
+to ``xoff``, or one below ``xon``) into its result, so no count passes a select
+of all 64 before its compare. The headroom test of that pair sees the charged
+headroom cell. A charge and a credit of
 cycle t thus reach ``o_pause_req`` together, today in t + 2. Without this, a
 pair that leaves XOFF by a credit in the cycle in which another pair on the
 same wire priority takes a headroom cell would drop the request for one

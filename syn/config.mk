@@ -126,7 +126,9 @@ else
 # inside. Macros and their halos set the size of the buffer manager, the
 # duplicate discard table and the queue manager. The pins of the ports, two
 # routing tracks apart, set it for the ports, the scheduler and the frame
-# pipeline, whose configuration inputs run to thousands of bits.
+# pipeline, whose configuration inputs run to thousands of bits. The frame
+# pipeline's parks and hold repair fill 1,050 um past what detailed placement
+# can legalize, so it gets 1,250 um.
 KF_DIE_SIDE_kf_ing_port = 820
 KF_DIE_SIDE_kf_ing_port_ring = 820
 KF_DIE_SIDE_kf_egr_port = 760
@@ -135,7 +137,7 @@ KF_DIE_SIDE_kf_sched = 660
 KF_DIE_SIDE_kf_buf_mgr = 4200
 KF_DIE_SIDE_kf_ddt = 2700
 KF_DIE_SIDE_kf_admit = 1200
-KF_DIE_SIDE_kf_eof_pipe = 1050
+KF_DIE_SIDE_kf_eof_pipe = 1250
 KF_DIE_SIDE_kf_queue_mgr = 2800
 KF_DIE_SIDE_kf_regs = 860
 KF_DIE_SIDE_kf_stats = 1160
