@@ -274,13 +274,13 @@ latency after extraction`_).
      - passes
    * - ``kf_eof_pipe``
      - full
-     - 10,750
-     - 1.10
-     - +0.513 / +3.294
-     - +0.256 / +0.137
+     - 43,720
+     - 1.56
+     - +0.082 / +3.334
+     - +0.022 / -0.000
      - 0, 0
-     - 0.302
-     - passes
+     - 0.471
+     - fails hold at the fast corner by less than 1 ps on one endpoint
    * - ``kf_stats``
      - full
      - 45,809
@@ -301,13 +301,14 @@ latency after extraction`_).
      - passes
    * - ``kf_admit``
      - 5 ports
-     - 35,817
+     - 36,310
      - 1.44
-     - +0.095 / +5.175
-     - +0.021 / +0.111
+     - -0.022 / +5.149
+     - +0.008 / +0.093
      - 0, 0
-     - 0.410
-     - passes
+     - 0.417
+     - fails setup by 0.022 ns on the RTL before the pause compare change
+       below, which has not been laid out
    * - ``kf_buf_mgr``
      - full
      - not reached
@@ -323,10 +324,9 @@ latency after extraction`_).
      - 7.29
      - met after clock tree synthesis
      - not reached
-     - global route failed, 1,799 overflows
+     - 6 Metal2 spacing violations after 52 detailed route iterations
      - 1.327 (placement)
-     - fails global route with 80 um channels; with 120 um channels global
-       route passes, detailed route not run
+     - not finished, see below
    * - ``kf_regs``
      - full
      - 29,408
@@ -345,15 +345,33 @@ latency after extraction`_).
      - 0, 0
      - 0.295
      - passes
-   * - ``kf_ing_port``, ``kf_ing_port_ring``, ``kf_egr_port``
+   * - ``kf_ing_port``
      - full
-     - not run
-     - 0.67, 0.67, 0.58
-     - not run
-     - not run
-     - not run
-     - not run
-     - not laid out on the final RTL
+     - 21,997
+     - 0.67
+     - +0.722 / +3.671
+     - +0.314 / +0.141
+     - 0, 0
+     - 0.343
+     - passes
+   * - ``kf_ing_port_ring``
+     - full
+     - 21,706
+     - 0.67
+     - +0.691 / +3.660
+     - +0.260 / +0.161
+     - 0, 0
+     - 0.322
+     - passes
+   * - ``kf_egr_port``
+     - full
+     - 14,533
+     - 0.58
+     - +0.683 / +3.081
+     - +0.322 / +0.158
+     - 0, 0
+     - 0.326
+     - passes
 
 ``kf_regs``, ``kf_stats``, ``kf_queue_mgr`` and ``kf_sched`` were laid
 out with the SDC as it is now, its minimum input delay of 0.12 ns included,
@@ -374,12 +392,44 @@ global router, which cuts every layer by only 5 %, had put most of the short
 flop-to-pin wiring of the unit on Metal2 (51.8 % used against 12.3 % on
 Metal4). ``kf_ddt`` now gets the same cut.
 
-The rows of ``kf_eof_pipe`` and ``kf_admit`` come from runs with a minimum input delay of 0.3 ns. Input hold at the fast
-corner is checked 0.18 ns more strictly now, so those rows hold for the
-constraint as it was. ``kf_eof_pipe`` was laid out while the flow still
-measured the port clock latency once, after clock tree synthesis, and is
-given from the same routed database, timed again by ``syn/pnr_timing.tcl``
-as it was then, which measures the latency on the extracted design.
+``kf_ing_port``, ``kf_ing_port_ring``, ``kf_egr_port`` and ``kf_admit``
+were laid out from a clone at commit b194d5a, whose RTL of the ports is
+that of this tree. The ports pass in 20 to 26 minutes, with worst input hold
+slacks of +0.141 ns (``kf_ing_port``, fast) and above.
+
+``kf_admit`` routed with no violation in 78 minutes and failed setup at the
+slow corner by 0.022 ns on two bits of ``u_pfc/o_pause_req``. The path ran
+from the charge's class flop through the select of the charged pair's count
+out of all the pairs, its compare against ``xoff``, the XOFF update and the
+wire priority map, and the hold repair had put two delay cells (1.57 ns) on
+its last gates, because the registered ``PFC_MAP`` bits join it there with a
+path of three gates. Each pair now compares its own count, and the charge
+only selects the equal case (see the admission section of the
+microarchitecture note). A Yosys ``equiv_make``, ``equiv_simple`` and
+``equiv_induct`` run proved the changed ``kf_admit_pfc`` equal to the old one
+at five and at ten ports. The changed unit has not been laid out.
+
+``kf_eof_pipe`` with its own-post parks was laid out from a clone at commit
+8c0fc80 with a die of 1,250 um. Its first run on the 1,050 um die failed in
+clock tree synthesis, when detailed placement could not legalize four cells
+after the hold repair had added 2,516 buffers (27 % of the cell area) to a
+core already at 55 % utilization. On the larger die it routed with no
+violation in 92 minutes and missed hold at the fast corner on one endpoint,
+``stage_nxt[608]``, which takes ``stage_nxt[473]`` over a bare wire: the
+data arrives at 0.668 ns and is required at 0.668 ns, with 0.030 ns of clock
+skew and the 0.25 ns of uncertainty. The hold repair after global route had
+left at least its 0.2 ns margin on every endpoint (0.201 ns worst, after
+1,638 hold buffers at clock tree synthesis), so extraction took more than
+0.2 ns from this one, as it did from the outputs before the port clock
+latency was measured on extracted parasitics. Its setup slack at the slow
+corner, +0.082 ns, is the smallest of the units.
+
+The ``kf_ddt`` run with 120 um channels and the Metal2 cut, from the same
+clone, passed global route and came down from 35,904 violations after the
+first detailed route iteration to 6 Metal2 spacing violations after the
+34th, where it stayed through the 52nd. The 53rd iteration, the first on
+stubborn tiles, had run for more than 80 minutes when the runs had to end,
+so the unit has no routed figure.
 
 The layouts of this tree run from a clone whose SDC does not change during
 the run, because the flow's make rules make every step depend on the SDC,

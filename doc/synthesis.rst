@@ -162,8 +162,11 @@ Results
 -------
 
 The figures below come from one ``make synth`` run on the full design as
-listed in ``rtl/kf_tm.f``, at commit 7e2d2d6, whose RTL and flow settings
-are those of this tree.
+listed in ``rtl/kf_tm.f``, at commit 7e2d2d6. The RTL of this tree differs
+from it only in the pause compare of ``kf_admit_pfc``, which a Yosys
+equivalence run (``equiv_make``, ``equiv_simple``, ``equiv_induct``) proved
+equal to the old logic at five and ten ports. The full design has not been
+synthesized again since.
 
 .. list-table::
    :header-rows: 1

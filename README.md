@@ -96,7 +96,7 @@ whole of it took 47 minutes.
 | `make mutants` | all 30 mutants, each against its test |
 | `make model` | the Murphi models (outside CI) |
 | `make synth` | full-size synthesis and timing on IHP SG13G2 (outside CI) |
-| `make pnr` | layout of every unit on IHP SG13G2 (two past 40,000 cells at a reduced size), routed and timed at both corners, then `make gate` (outside CI) |
+| `make pnr` | layout of every unit on IHP SG13G2 (three past 40,000 cells at a reduced size), routed and timed at both corners, then `make gate` (outside CI) |
 | `make gate` | gate-level checks of the `make synth` netlist: reset from X in Icarus, top-level tests in Verilator (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, rumur,
@@ -133,11 +133,11 @@ column is the requirement.
 | RTL line and branch coverage, top-level tests | 90% | 99.3% of lines, 99.3% of branches, 34 of 34 cover points of the test plan reached | `make coverage` |
 | Proofs at reduced sizes | pass | 12 of 12 tasks: scheduler wait bound and free list unbounded, buffer cells and counts bounded at depth 13 to 19, duplicate discard exactly-once bounded at depth 20 | `make formal` |
 | Murphi models of the duplicate discard | no error | 642,072 and 9,837,841 states, no error | `make model` |
-| Layout of every unit on IHP SG13G2, routed, both corners, after extraction | every net routed, no router DRC violation, no negative setup or hold slack | not met. With the current SDC `kf_regs`, `kf_stats`, `kf_queue_mgr`, `kf_sched` and `kf_egr_port_ring` pass, 0 DRC and 0 unrouted nets, worst setup +0.308 ns slow, worst hold +0.100 ns slow and +0.036 ns fast, worst input hold +0.100 ns slow and +0.136 ns fast. `kf_admit` at five ports passed with the earlier SDC. The ingress ports, the edge egress port, the buffer manager and the frame pipeline have no layout of their final RTL, and `kf_ddt` had not finished detailed route (`doc/layout.rst`) | `make pnr` |
+| Layout of every unit on IHP SG13G2, routed, both corners, after extraction | every net routed, no router DRC violation, no negative setup or hold slack | not met. With the current SDC `kf_regs`, `kf_stats`, `kf_queue_mgr`, `kf_sched`, both ingress ports and both egress ports pass, 0 DRC and 0 unrouted nets, worst setup +0.308 ns slow, worst hold +0.100 ns slow and +0.036 ns fast, worst input hold +0.100 ns slow and +0.136 ns fast. `kf_eof_pipe` misses hold at the fast corner by less than 1 ps on one endpoint. `kf_admit` missed setup by 0.022 ns before its pause compare change and has no layout after it. `kf_ddt` stopped at 6 Metal2 spacing violations in detailed route, unfinished, and `kf_buf_mgr` has no layout of its final RTL (`doc/layout.rst`) | `make pnr` |
 | All 30 mutants | killed, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent with eqy (m03), 2 waived (m25, m35). m13 left the table with its line, and m37 was drawn in its place | `make mutants` |
 | Synthesized netlist from X in Icarus, idle inputs | every control output known after reset | known from the first cycle after reset through the table clear and 500 cycles past it | `make gate` |
 | Top-level tests on the synthesized netlist | one test passes | 3 of 3 passed (`test_unicast_full_rate`, `test_forward_mask`, `test_copies_same_cycle[prp]`), on the synthesis netlist and on the netlist after the floorplan step, both of the `make synth` run at commit 7e2d2d6 | `make gate` |
-| Full-size synthesis on IHP SG13G2, timed after the floorplan step | 80 MHz | at commit 7e2d2d6: 594,271 instances (629,110 in the synthesis netlist), 70 SRAM macros, 24.91 mm² (macros 15.02 mm²); worst setup slack +3.053 ns slow, +6.509 ns fast, from a cell buffer macro into its capture flop; hold -0.942 ns at SRAM inputs before the clock tree (`doc/synthesis.rst`) | `make synth` |
+| Full-size synthesis on IHP SG13G2, timed after the floorplan step | 80 MHz | at commit 7e2d2d6: 594,271 instances (629,110 in the synthesis netlist), 70 SRAM macros, 24.91 mm² (macros 15.02 mm²); worst setup slack +3.053 ns slow, +6.509 ns fast, from a cell buffer macro into its capture flop; hold -0.942 ns at SRAM inputs before the clock tree. The pause compare of admission changed after that commit (`doc/synthesis.rst`) | `make synth` |
 
 ## Known issues
 
@@ -148,22 +148,30 @@ other problem it finds, or a pass, fails `make test`
 (`doc/verification.rst`).
 
 - `make pnr` has not passed. With the SDC as it is now (minimum input
-  delay 0.12 ns) `kf_regs`, `kf_stats`, `kf_queue_mgr`, `kf_sched` and
-  `kf_egr_port_ring` pass on their final RTL, with 0 DRC violations and 0 unrouted nets, worst
+  delay 0.12 ns) `kf_regs`, `kf_stats`, `kf_queue_mgr`, `kf_sched`,
+  `kf_ing_port`, `kf_ing_port_ring`, `kf_egr_port` and `kf_egr_port_ring`
+  pass on their final RTL, with 0 DRC violations and 0 unrouted nets, worst
   setup +0.308 ns slow (`kf_sched`) and worst hold +0.100 ns slow
-  (`kf_stats`) and +0.036 ns fast (`kf_queue_mgr`). `kf_admit` (at five
-  ports) passed with the earlier minimum input delay of 0.3 ns, and
-  `kf_eof_pipe` passed with it before its own-post parks were added. The
-  units whose RTL changed last, `kf_ing_port`, `kf_ing_port_ring`,
-  `kf_egr_port` and `kf_buf_mgr`, have not been laid out on it. `kf_buf_mgr` (about 88,000 cells after the flow's synthesis
-  step) is past the 40,000 cells that the flow takes in one run here and
-  has not been placed since its read capture and urgent tier; its last run,
-  on older RTL, failed setup by 8.07 ns after clock tree synthesis and
-  global route with 135,867 overflows. `kf_ddt` at eight stash entries,
-  with the Metal2 cut that let `kf_regs` route, passed global route and was
-  in detailed route when the runs had to end (403 violations after its
-  tenth iteration). `kf_admit` and `kf_ddt` are laid out at a reduced size
-  (five ports, eight stash entries), as the requirements allow past 40,000
+  (`kf_stats`) and +0.036 ns fast (`kf_queue_mgr`). Three units do not:
+  - `kf_eof_pipe`, on a die of 1,250 um, routes with no violation and
+    misses hold at the fast corner by less than 1 ps on one flop fed by
+    another over a bare wire, after extraction took more than the 0.2 ns
+    margin that the hold repair had left.
+  - `kf_admit` at five ports missed setup by 0.022 ns in the pause request.
+    The pause compare has since been restructured (each pair compares its
+    own count, proven equal to the old logic by a Yosys equivalence run),
+    and the changed unit has no finished layout.
+  - `kf_ddt` at eight stash entries, with the Metal2 cut that let `kf_regs`
+    route, came down to 6 Metal2 spacing violations in detailed route and
+    had not finished when the runs had to end.
+
+  `kf_buf_mgr` (88,029 cells at full size) has not been placed since its
+  read capture and urgent tier. Its last full-size run, on older RTL, failed
+  setup by 8.07 ns after clock tree synthesis and global route with 135,867
+  overflows. `syn/config.mk` now lays it out at five ports (34,054 cells
+  after the flow's synthesis), which has not been run. `kf_admit`,
+  `kf_ddt` and `kf_buf_mgr` are laid out at a reduced size (five ports,
+  eight stash entries, five ports), as the requirements allow past 40,000
   cells (`doc/layout.rst`).
 - The port clock takes the fast corner's mean insertion delay, so input setup
   at the slow corner stays optimistic by the difference of the two means
