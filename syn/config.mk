@@ -36,7 +36,7 @@ ifeq ($(KF_UNIT),kf_admit)
 export VERILOG_TOP_PARAMS = NUM_PORTS 5
 endif
 # The buffer manager has 88,029 cells at full size, past the same limit, and
-# 34,054 at five ports. Its 26 macros and the cell count stay at full size,
+# 34,054 at five ports. Its 26 macros and its 2,048 buffer cells stay at full size,
 # and the per-port request flops and picks shrink to five ports.
 ifeq ($(KF_UNIT),kf_buf_mgr)
 export VERILOG_TOP_PARAMS = NUM_PORTS 5
