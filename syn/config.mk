@@ -53,6 +53,10 @@ export MACRO_PLACE_HALO = 40 60
 # Its detailed route had 40,226 violations at 80 % of the first iteration
 # after four hours, like the register block before its Metal2 cut below.
 export KF_METAL2_ADJUSTMENT = 0.5
+# With the platform's placement density of 0.65 its detailed route kept six
+# Metal2 spacing violations from the 34th iteration on; the cells are spread
+# as in the register block.
+export PLACE_DENSITY = 0.55
 endif
 # The register block's first detailed route ended its first iteration with
 # 35,818 violations, 24,391 of them shorts and spacing on Metal2, while the
