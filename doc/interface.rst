@@ -671,8 +671,14 @@ port to pick it and offer its first beat. Best-effort frames have no latency
 bound.
 
 Both bounds hold while the ports together ask the two cell banks for no more
-than two words a cycle, which 1 Gb/s lines never do. Beyond that, a lossless
-frame also waits for the words of earlier frames of its ingress port.
+than two words a cycle over any 64 cycles, which 1 Gb/s lines never do. An
+ingress port asks for a word as its MAC offers the word's beats, and a beat
+that the block holds back (``tready`` low while ``tvalid`` is high) counts in
+the cycle it is offered. An egress port asks for a word as its MAC takes the
+word's beats. At the full AXI rate a port asks for one word in eight cycles
+each way, so seven ports at the full rate both ways stay within the load and
+ten do not. Beyond it, a lossless frame also waits for the words of earlier
+frames of its ingress port.
 
 A lossless edge frame that waits for own post credits, for itself or for
 frames of its port ahead of it, is not covered by this bound. It waits for
