@@ -1,9 +1,11 @@
 // Cell banks and their word arbiter
 //
-// Each cycle we pick at most one word read, and one word write for each bank.
-// A read goes from its pick straight into the bank flops, while a write waits
-// one cycle in its lane's slot flops, because its data is taken from the port
-// in the cycle after the pick. The read therefore takes a bank without a slot
+// Word w of cell c lies in bank c[0] ^ w[0], so the words of a frame alternate
+// banks and word 0 lies in the bank of the cell's free list. Each cycle we
+// pick at most one word read, and one word write for each bank. A read goes
+// from its pick straight into the bank flops, while a write waits one cycle
+// in its lane's slot flops, because its data is taken from the port in the
+// cycle after the pick. The read therefore takes a bank without a slot
 // write, and before the writes are picked we keep one bank free for the next
 // read: that of the oldest lossless read left waiting, or else one bank with
 // best-effort reads waiting, in turns with the writes of that bank, whose
@@ -53,10 +55,18 @@ module kf_buf_arb
   typedef logic [WORD_ADDR_W-1:0] word_addr_t;
   typedef word_addr_t [HOLD_DEPTH-1:0] hold_addr_t;
 
-  function automatic word_addr_t word_addr(input logic [BANK_IDX_W-1:0] index,
-                                           input logic [WORD_IDX_W-1:0] word);
-    word_addr = {index, word};
+  // Bank and row of a word. The row keeps the cell bit that the bank leaves
+  // out, and each function takes whole cell and word numbers but reads only
+  // its own bits of them.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic word_bank(input cell_t cell_id, input logic [WORD_IDX_W-1:0] word);
+    word_bank = cell_id[0] ^ word[0];
   endfunction
+
+  function automatic word_addr_t word_addr(input cell_t cell_id, input logic [WORD_IDX_W-1:0] word);
+    word_addr = {cell_id[BANK_IDX_W:1], word[WORD_IDX_W-1:1], cell_id[0]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Word in a holding buffer or in the spill on its way there
   function automatic logic held_word(input logic [HOLD_DEPTH-1:0] valid, input hold_addr_t entries,
@@ -68,7 +78,13 @@ module kf_buf_arb
     end
   endfunction
 
-  // Request banks and classes
+  // Request banks and classes. Each request's bank has a flop of its own,
+  // loaded from the word its port shows like the request flop beside it, so
+  // the bank compares start at a flop and not at an XOR.
+  logic       [ NUM_PORTS-1:0]                 rd_bank_r;
+  logic       [ NUM_PORTS-1:0]                 wr_bank_r;
+  logic       [ NUM_PORTS-1:0]                 rd_next_bank;
+  logic       [ NUM_PORTS-1:0]                 wr_next_bank;
   logic       [ NUM_BANKS-1:0][ NUM_PORTS-1:0] rd_in_bank;
   logic       [ NUM_BANKS-1:0][ NUM_PORTS-1:0] wr_in_bank;
   logic       [ NUM_PORTS-1:0]                 rd_lossless;
@@ -210,13 +226,15 @@ module kf_buf_arb
     for (int p = 0; p < NUM_PORTS; p++) begin
       rd_lossless[p]  = i_rd_req[p].lossless || i_rd_urgent[p];
       wr_lossless[p]  = i_wr_req[p].lossless;
-      rd_next_addr[p] = word_addr(i_rd_next_cell[p][BANK_IDX_W:1], i_rd_next_word[p]);
-      wr_next_addr[p] = word_addr(i_wr_next_cell[p][BANK_IDX_W:1], i_wr_next_word[p]);
+      rd_next_addr[p] = word_addr(i_rd_next_cell[p], i_rd_next_word[p]);
+      wr_next_addr[p] = word_addr(i_wr_next_cell[p], i_wr_next_word[p]);
+      rd_next_bank[p] = word_bank(i_rd_next_cell[p], i_rd_next_word[p]);
+      wr_next_bank[p] = word_bank(i_wr_next_cell[p], i_wr_next_word[p]);
       for (int b = 0; b < NUM_BANKS; b++) begin
-        rd_in_bank[b][p] = (i_rd_req[p].cell_id[0] == b[0]);
-        wr_in_bank[b][p] = (i_wr_req[p].cell_id[0] == b[0]);
-        rd_next_in_bank[b][p] = (i_rd_next_cell[p][0] == b[0]);
-        wr_next_in_bank[b][p] = (i_wr_next_cell[p][0] == b[0]);
+        rd_in_bank[b][p] = (rd_bank_r[p] == b[0]);
+        wr_in_bank[b][p] = (wr_bank_r[p] == b[0]);
+        rd_next_in_bank[b][p] = (rd_next_bank[p] == b[0]);
+        wr_next_in_bank[b][p] = (wr_next_bank[p] == b[0]);
       end
     end
   end
@@ -338,7 +356,7 @@ module kf_buf_arb
 
     // Lossless reads with an older held read of their bank
     for (int p = 0; p < NUM_PORTS; p++) begin
-      held_older[p] = |(held_lossless & rd_ahead[p] & rd_in_bank[i_rd_req[p].cell_id[0]]);
+      held_older[p] = |(held_lossless & rd_ahead[p] & rd_in_bank[rd_bank_r[p]]);
     end
 
     // Oldest lossless read, and the oldest of another word
@@ -437,9 +455,7 @@ module kf_buf_arb
     assign wr_grant[b] = lane_open[b] ? lane_pick[b] : '0;
     assign wr_go[b] = lane_open[b] && lane_valid[b];
 
-    assign wr_sel_addr[b] = word_addr(
-        i_wr_req[wr_index[b]].cell_id[BANK_IDX_W:1], i_wr_req[wr_index[b]].word
-    );
+    assign wr_sel_addr[b] = word_addr(i_wr_req[wr_index[b]].cell_id, i_wr_req[wr_index[b]].word);
 
     // Second lossless write of this bank, through the other lane while that
     // bank has no lossless write of its own waiting. We pick the first two
@@ -472,10 +488,10 @@ module kf_buf_arb
     end
 
     assign spill_first_addr[b] = word_addr(
-        i_wr_req[spill_first_index[b]].cell_id[BANK_IDX_W:1], i_wr_req[spill_first_index[b]].word
+        i_wr_req[spill_first_index[b]].cell_id, i_wr_req[spill_first_index[b]].word
     );
     assign spill_second_addr[b] = word_addr(
-        i_wr_req[spill_second_index[b]].cell_id[BANK_IDX_W:1], i_wr_req[spill_second_index[b]].word
+        i_wr_req[spill_second_index[b]].cell_id, i_wr_req[spill_second_index[b]].word
     );
 
     // Late select by the lanes
@@ -519,7 +535,7 @@ module kf_buf_arb
         bank_addr_nxt[b] = hold_head_addr[b];
       end else if (rd_go && (rd_go_bank == b[0])) begin
         bank_en_nxt[b]   = 1'b1;
-        bank_addr_nxt[b] = word_addr(rd_sel.cell_id[BANK_IDX_W:1], rd_sel.word);
+        bank_addr_nxt[b] = word_addr(rd_sel.cell_id, rd_sel.word);
       end
     end
   end
@@ -608,6 +624,8 @@ module kf_buf_arb
 
   // Datapath flops, qualified by the control flops above
   always_ff @(posedge i_clk) begin
+    rd_bank_r    <= rd_next_bank;
+    wr_bank_r    <= wr_next_bank;
     slot_addr_r  <= wr_sel_addr;
     spill_addr_r <= spill_sel_addr;
     bank_addr_r  <= bank_addr_nxt;
@@ -652,16 +670,16 @@ module kf_buf_arb
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      rd_req_addr[p]   = word_addr(i_rd_req[p].cell_id[BANK_IDX_W:1], i_rd_req[p].word);
-      wr_req_addr[p]   = word_addr(i_wr_req[p].cell_id[BANK_IDX_W:1], i_wr_req[p].word);
+      rd_req_addr[p]   = word_addr(i_rd_req[p].cell_id, i_rd_req[p].word);
+      wr_req_addr[p]   = word_addr(i_wr_req[p].cell_id, i_wr_req[p].word);
       rd_held_check[p] = 1'b0;
       wr_held_check[p] = 1'b0;
       for (int b = 0; b < NUM_BANKS; b++) begin
         rd_held_check[p] = rd_held_check[p] ||
-            (rd_in_bank[b][p] &&
+            ((word_bank(i_rd_req[p].cell_id, i_rd_req[p].word) == b[0]) &&
              held_word(hold_valid[b], hold_addr[b], spill_r[b], spill_addr_r[b], rd_req_addr[p]));
         wr_held_check[p] = wr_held_check[p] ||
-            (wr_in_bank[b][p] &&
+            ((word_bank(i_wr_req[p].cell_id, i_wr_req[p].word) == b[0]) &&
              held_word(hold_valid[b], hold_addr[b], spill_r[b], spill_addr_r[b], wr_req_addr[p]));
       end
     end
@@ -749,6 +767,16 @@ module kf_buf_arb
                      !wr_go[1-b] && ((spill_grant[b] & (wr_grant[b] | ~wr_lossless)) == '0));
   end
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_handshake
+    a_rd_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid[p] |->
+                     (rd_bank_r[p] == word_bank(
+        i_rd_req[p].cell_id, i_rd_req[p].word
+    )));
+    a_wr_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid[p] |->
+                     (wr_bank_r[p] == word_bank(
+        i_wr_req[p].cell_id, i_wr_req[p].word
+    )));
     a_rd_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rd_valid[p] && !o_rd_ready[p]) |=>
                      (i_rd_valid[p] && $stable(

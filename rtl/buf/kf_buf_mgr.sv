@@ -3,11 +3,12 @@
 // Holds the cell banks with their word arbiter, the two bank free lists, the
 // link and metadata tables, the reference counts and the free engine. Cells
 // are handed out one cycle after the admission grant and linked behind the
-// previous cell of the frame. Word, metadata, link and release requests wait
-// in request flops, their arbiters pick among the flops, urgent word reads
-// first and lossless reads next, and every ready comes from a flop. The
-// release that brings a frame's count to zero queues it for the free engine,
-// which returns its chain and then credits the pools.
+// previous cell of the frame. A cell's word 0 lies in the bank of its free
+// list and its later words alternate banks. Word, metadata, link and release
+// requests wait in request flops, their arbiters pick among the flops, urgent
+// word reads first and lossless reads next, and every ready comes from a
+// flop. The release that brings a frame's count to zero queues it for the
+// free engine, which returns its chain and then credits the pools.
 module kf_buf_mgr
   import kf_tm_pkg::*;
 #(
@@ -187,8 +188,8 @@ module kf_buf_mgr
       .i_taken(wr_taken)
   );
 
-  // Words loaded into the request flops, which the arbiter checks against its
-  // holding buffers a cycle ahead
+  // Words loaded into the request flops. The arbiter flops their banks and
+  // checks them against its holding buffers a cycle ahead.
   cell_t [NUM_PORTS-1:0]                 wr_next_cell;
   logic  [NUM_PORTS-1:0][WORD_IDX_W-1:0] wr_next_word;
   cell_t [NUM_PORTS-1:0]                 rd_next_cell;

@@ -14,6 +14,8 @@ module tb_buf;
   localparam int TABLE_RSP_LAT = 2;
   // Lossless words a bank holds back from its RAM, and the one on its way in
   localparam int HOLD_WORDS = 8;
+  // Word requests of either bank
+  localparam int ANY_BANK = -1;
 
   // Frame states
   localparam int FR_NONE = 0;
@@ -808,6 +810,7 @@ module tb_buf;
     logic [NUM_BANKS-1:0] bank_lossless;
     logic [NUM_BANKS-1:0] write_banks;
     int addr;
+    int bank;
     check((wr_ready & ~wr_valid) == '0, "write ready without valid");
     check((rd_ready & ~rd_valid) == '0, "read ready without valid");
     check((rel_ready & ~rel_valid) == '0, "release ready without valid");
@@ -824,7 +827,7 @@ module tb_buf;
         addr = int'(rd_req[p].cell_id) * WORDS_PER_CELL + int'(rd_req[p].word);
         if (read_word < 0) begin
           read_word = addr;
-          read_bank = int'(rd_req[p].cell_id[0]);
+          read_bank = word_bank(rd_req[p].cell_id, int'(rd_req[p].word));
         end
         check(addr == read_word, "two words read in one cycle");
         exp_rd[p].push_back(mem[addr]);
@@ -839,11 +842,12 @@ module tb_buf;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (wr_valid[p] && wr_ready[p]) begin
         acc_wr[p] = 1'b1;
-        bank_writes[wr_req[p].cell_id[0]]++;
+        bank = word_bank(wr_req[p].cell_id, int'(wr_req[p].word));
+        bank_writes[bank]++;
         if (wr_req[p].lossless) begin
-          bank_lossless[wr_req[p].cell_id[0]] = 1'b1;
+          bank_lossless[bank] = 1'b1;
         end else begin
-          write_banks[wr_req[p].cell_id[0]] = 1'b1;
+          write_banks[bank] = 1'b1;
         end
         mem[int'(wr_req[p].cell_id)*WORDS_PER_CELL+int'(wr_req[p].word)] = wr_req[p].data;
         if (agents_on && (ia_state[p] == 1)) begin
@@ -1099,22 +1103,24 @@ module tb_buf;
   // Raise again every write of the writers and every read of the readers that
   // is down, each with chance pct. A write goes to a random word of the port's
   // own frame, a read to one of the frame of the port offset places above it
-  // among the first span ports, both in one of the frame's first cells.
+  // among the first span ports, both in one of the frame's first cells and in
+  // the given bank.
   task automatic keep_raised(input int ids[NUM_PORTS], input logic [NUM_PORTS-1:0] writers,
                              input logic [NUM_PORTS-1:0] readers, input bit wr_lossless,
-                             input int span, input int offset, input int cells, input int pct);
+                             input int span, input int offset, input int cells, input int pct,
+                             input int bank);
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (writers[p] && !wr_valid[p] && ((pct >= 100) || chance(pct))) begin
         wr_valid[p] = 1'b1;
         wr_req[p].cell_id = some_cell(ids[p], cells);
-        wr_req[p].word = WORD_IDX_W'(rnd_range(0, 3));
+        wr_req[p].word = WORD_IDX_W'(some_word(wr_req[p].cell_id, bank));
         wr_req[p].lossless = wr_lossless;
         wr_req[p].data = rnd_word();
       end
       if (readers[p] && !rd_valid[p] && ((pct >= 100) || chance(pct))) begin
         rd_valid[p] = 1'b1;
         rd_req[p].cell_id = some_cell(ids[(p+offset)%span], cells);
-        rd_req[p].word = WORD_IDX_W'(rnd_range(0, 3));
+        rd_req[p].word = WORD_IDX_W'(some_word(rd_req[p].cell_id, bank));
         rd_req[p].lossless = 1'b0;
       end
     end
@@ -1125,6 +1131,26 @@ module tb_buf;
       return fr_cells[id][rnd_range(0, cells-1)];
     end
     return fr_cells[id][0];
+  endfunction
+
+  // Bank of a word. Cells alternate banks, and so do the words of a cell.
+  function automatic int word_bank(input cell_t cell_id, input int word);
+    return (int'(cell_id[0]) + word) % NUM_BANKS;
+  endfunction
+
+  // Word k of the cell's words in a bank, in word order
+  function automatic int bank_word(input cell_t cell_id, input int bank, input int k);
+    return NUM_BANKS * (k % (WORDS_PER_CELL / NUM_BANKS)) + (bank + int'(cell_id[0])) % NUM_BANKS;
+  endfunction
+
+  // A random word of the cell in a bank, or in either bank
+  function automatic int some_word(input cell_t cell_id, input int bank);
+    int word;
+    word = rnd_range(0, WORDS_PER_CELL - 1);
+    if (bank != ANY_BANK) begin
+      word = bank_word(cell_id, bank, word);
+    end
+    return word;
   endfunction
 
   // Frames of one cell in bank 0, one from each port
@@ -1172,14 +1198,15 @@ module tb_buf;
     idle(6);
   endtask
 
-  // Lossless reads of random words of the own cell, from every reader that is down
+  // Lossless reads of random words of the own cell in a bank, from every
+  // reader that is down
   function automatic void raise_stream_reads(input int ids[NUM_PORTS],
-                                             input logic [NUM_PORTS-1:0] readers);
+                                             input logic [NUM_PORTS-1:0] readers, input int bank);
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (readers[p] && !rd_valid[p]) begin
         rd_valid[p] = 1'b1;
         rd_req[p].cell_id = fr_cells[ids[p]][0];
-        rd_req[p].word = WORD_IDX_W'(rnd_range(0, WORDS_PER_CELL - 1));
+        rd_req[p].word = WORD_IDX_W'(some_word(rd_req[p].cell_id, bank));
         rd_req[p].lossless = 1'b1;
       end
     end
@@ -1276,7 +1303,8 @@ module tb_buf;
   task automatic test_lossless_read_first();
     int id;
     start_test("lossless_read_first");
-    make_frame(0, 1, 4, 1'b0, 1'b0, 1'b1, id);
+    make_frame(0, 2, 4, 1'b0, 1'b0, 1'b1, id);
+    check(fr_cells[id][0][0] == 1'b0, "frame not in bank 0");
     idle(2);
     begin_cycle();
     for (int p = 1; p <= 4; p++) begin
@@ -1290,12 +1318,12 @@ module tb_buf;
     check(acc_rd == NUM_PORTS'(1 << 4), $sformatf("lossless read not first, took %b", acc_rd));
     idle(8);
     check(rd_valid == '0, "reads left waiting");
-    // Same for writes, with no read in the way
+    // Same for writes of bank 0, with no read in the way
     begin_cycle();
     for (int p = 5; p <= 8; p++) begin
       wr_valid[p] = 1'b1;
-      wr_req[p].cell_id = fr_cells[id][0];
-      wr_req[p].word = WORD_IDX_W'(p - 5);
+      wr_req[p].cell_id = fr_cells[id][(p-5)/2];
+      wr_req[p].word = WORD_IDX_W'(bank_word(wr_req[p].cell_id, 0, p - 5));
       wr_req[p].lossless = (p == 7);
       wr_req[p].data = rnd_word();
     end
@@ -1438,20 +1466,20 @@ module tb_buf;
     held_reads = 0;
     for (int i = 0; i < RUN; i++) begin
       begin_cycle();
-      keep_raised(ids, busy, busy, 1'b0, last, 1, 1, 100);
+      keep_raised(ids, busy, busy, 1'b0, last, 1, 1, 100, 0);
       if ((raised_at < 0) && (i == next_raise) && (i < RUN - 10)) begin
         raised_at = i;
         is_write  = !is_write;
         if (is_write) begin
           wr_valid[last] = 1'b1;
           wr_req[last].cell_id = fr_cells[ids[last]][0];
-          wr_req[last].word = WORD_IDX_W'(rnd_range(0, 3));
+          wr_req[last].word = WORD_IDX_W'(some_word(wr_req[last].cell_id, 0));
           wr_req[last].lossless = 1'b1;
           wr_req[last].data = rnd_word();
         end else begin
           rd_valid[last] = 1'b1;
           rd_req[last].cell_id = fr_cells[ids[0]][0];
-          rd_req[last].word = WORD_IDX_W'(rnd_range(0, 3));
+          rd_req[last].word = WORD_IDX_W'(some_word(rd_req[last].cell_id, 0));
           rd_req[last].lossless = 1'b1;
         end
       end
@@ -1497,6 +1525,7 @@ module tb_buf;
     bit waiting_lossless[NUM_BANKS];
     int taken[NUM_BANKS];
     bit taken_lossless[NUM_BANKS];
+    int bank;
     start_test("two_write_lanes");
     for (int p = 0; p < NUM_PORTS; p++) begin
       make_frame(p, NCELLS, 1, (p == 3) || (p == 8), 1'(p), 1'b1, ids[p]);
@@ -1531,15 +1560,16 @@ module tb_buf;
         taken_lossless[b] = 1'b0;
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
+        bank = word_bank(wr_req[p].cell_id, int'(wr_req[p].word));
         if (wr_valid[p] && (raised_at[p] <= cyc - READY_LAT)) begin
-          waiting[wr_req[p].cell_id[0]] = 1'b1;
-          if (wr_req[p].lossless) waiting_lossless[wr_req[p].cell_id[0]] = 1'b1;
+          waiting[bank] = 1'b1;
+          if (wr_req[p].lossless) waiting_lossless[bank] = 1'b1;
         end
         if (acc_wr[p]) begin
           check(raised_at[p] <= cyc - READY_LAT, $sformatf(
                 "write of port %0d ready %0d cycles after it was raised", p, cyc - raised_at[p]));
-          taken[wr_req[p].cell_id[0]]++;
-          if (wr_req[p].lossless) taken_lossless[wr_req[p].cell_id[0]] = 1'b1;
+          taken[bank]++;
+          if (wr_req[p].lossless) taken_lossless[bank] = 1'b1;
           written++;
         end
       end
@@ -1594,7 +1624,7 @@ module tb_buf;
     make_bank0_frames(ids, writers);
     for (int i = 0; i < RUN; i++) begin
       begin_cycle();
-      keep_raised(ids, writers, ~writers, 1'b1, NUM_PORTS, 0, 1, 100);
+      keep_raised(ids, writers, ~writers, 1'b1, NUM_PORTS, 0, 1, 100, 0);
       end_cycle();
       read_at[i]  = (acc_rd != '0);
       write_at[i] = $countones(acc_wr);
@@ -1628,8 +1658,8 @@ module tb_buf;
     end_test();
   endtask
 
-  // Five ports rewrite random words of their own lossless cells in bank 0,
-  // raised again right after each ready, and five ports read those words
+  // Five ports rewrite random bank 0 words of their own lossless two-cell
+  // frames, raised again right after each ready, and five ports read those words
   // back, while bank 1 has nothing to write. Bank 0 then takes two writes in
   // some cycles, one of them into its holding buffer, so reads meet held words
   // and writes meet older held writes of the same word. Every read must
@@ -1643,12 +1673,15 @@ module tb_buf;
     logic [NUM_PORTS-1:0] writers;
     writers = NUM_PORTS'((1 << WRITERS) - 1);
     start_test("held_words");
-    make_bank0_frames(ids, writers);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      make_frame(p, 2, 1, writers[p], 1'b0, 1'b1, ids[p]);
+    end
+    idle(2);
     pairs = 0;
     reads = 0;
     for (int i = 0; i < RUN; i++) begin
       begin_cycle();
-      keep_raised(ids, writers, ~writers, 1'b1, WRITERS, 0, 1, 100);
+      keep_raised(ids, writers, ~writers, 1'b1, WRITERS, 0, 2, 100, 0);
       end_cycle();
       if ($countones(acc_wr) == 2) pairs++;
       if (acc_rd != '0) reads++;
@@ -1662,7 +1695,7 @@ module tb_buf;
     end_test();
   endtask
 
-  // Ports 6 to 9 write lossless words of their own bank 0 cells while ports
+  // Ports 6 to 9 write lossless bank 0 words of their own cells while ports
   // 0 and 2 to 5 stream lossless reads of bank 0, so bank 0 is kept for reads
   // and the writes go into its holding buffer. Port 1 then reads the word of
   // the last write taken. Held or not, it must be ready within the older
@@ -1695,12 +1728,12 @@ module tb_buf;
     // Fill the holding buffer under streaming reads
     for (int i = 0; i < FILL; i++) begin
       begin_cycle();
-      raise_stream_reads(ids, readers);
+      raise_stream_reads(ids, readers, 0);
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (writers[p] && !wr_valid[p]) begin
           wr_valid[p] = 1'b1;
           wr_req[p].cell_id = fr_cells[ids[p]][0];
-          wr_req[p].word = WORD_IDX_W'(next_word[p] % WORDS_PER_CELL);
+          wr_req[p].word = WORD_IDX_W'(bank_word(wr_req[p].cell_id, 0, next_word[p]));
           wr_req[p].lossless = 1'b1;
           wr_req[p].data = rnd_word();
           next_word[p]++;
@@ -1730,7 +1763,7 @@ module tb_buf;
         rd_req[HELD_PORT].lossless = 1'b1;
         raised_at = cyc;
       end
-      raise_stream_reads(ids, readers);
+      raise_stream_reads(ids, readers, 0);
       end_cycle();
       if (acc_rd[HELD_PORT] && (ready_at < 0)) ready_at = cyc;
     end
@@ -1778,7 +1811,7 @@ module tb_buf;
     pairs = 0;
     for (int i = 0; i < RUN; i++) begin
       begin_cycle();
-      keep_raised(ids, NUM_PORTS'(8'hFF), NUM_PORTS'(8'hFF), 1'b0, 8, 1, 2, 70);
+      keep_raised(ids, NUM_PORTS'(8'hFF), NUM_PORTS'(8'hFF), 1'b0, 8, 1, 2, 70, ANY_BANK);
       if ((rd_raised < 0) && (i >= rd_next) && (i < RUN - 10)) begin
         rd_raised = i;
         rd_valid[9] = 1'b1;
@@ -1993,9 +2026,9 @@ module tb_buf;
     end_test();
   endtask
 
-  // Ports 0 to 7 stream lossless writes into their own bank 0 cells and port
-  // 8 best-effort reads of bank 0, while port 9 raises an urgent best-effort
-  // read of a bank 0 word that nobody writes now and then. Without the flag
+  // Ports 0 to 7 stream lossless writes into bank 0 words of their own cells
+  // and port 8 best-effort reads of bank 0, while port 9 raises an urgent
+  // best-effort read of a bank 0 word that nobody writes now and then. Without the flag
   // the read would lose its bank to the lossless writes. As the oldest urgent
   // read it waits at most one cycle, for a write picked before it was seen.
   task automatic test_urgent_against_writes();
@@ -2019,12 +2052,12 @@ module tb_buf;
     writes = 0;
     for (int i = 0; i < RUN; i++) begin
       begin_cycle();
-      keep_raised(ids, writers, NUM_PORTS'(1 << 8), 1'b1, 8, 1, 1, 100);
+      keep_raised(ids, writers, NUM_PORTS'(1 << 8), 1'b1, 8, 1, 1, 100, 0);
       if ((raised_at < 0) && (i == next_raise) && (i < RUN - 10)) begin
         raised_at = i;
         rd_valid[URGENT_PORT] = 1'b1;
         rd_req[URGENT_PORT].cell_id = fr_cells[ids[URGENT_PORT]][0];
-        rd_req[URGENT_PORT].word = WORD_IDX_W'(rnd_range(0, 3));
+        rd_req[URGENT_PORT].word = WORD_IDX_W'(some_word(rd_req[URGENT_PORT].cell_id, 0));
         rd_req[URGENT_PORT].lossless = 1'b0;
         rd_urgent[URGENT_PORT] = 1'b1;
       end
@@ -2083,12 +2116,12 @@ module tb_buf;
     last_cell = '0;
     for (int i = 0; i < FILL; i++) begin
       begin_cycle();
-      raise_stream_reads(ids, readers);
+      raise_stream_reads(ids, readers, 0);
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (writers[p] && !wr_valid[p]) begin
           wr_valid[p] = 1'b1;
           wr_req[p].cell_id = fr_cells[ids[p]][0];
-          wr_req[p].word = WORD_IDX_W'(next_word[p] % WORDS_PER_CELL);
+          wr_req[p].word = WORD_IDX_W'(bank_word(wr_req[p].cell_id, 0, next_word[p]));
           wr_req[p].lossless = 1'b1;
           wr_req[p].data = rnd_word();
           next_word[p]++;
@@ -2116,7 +2149,7 @@ module tb_buf;
         rd_urgent[HELD_PORT] = 1'b1;
         raised_at = cyc;
       end
-      raise_stream_reads(ids, readers);
+      raise_stream_reads(ids, readers, 0);
       end_cycle();
       if ((ready_at < 0) && ((acc_rd & readers) != '0)) streamed++;
       if (acc_rd[HELD_PORT] && (ready_at < 0)) ready_at = cyc;
@@ -2291,7 +2324,7 @@ module tb_buf;
     writes = 0;
     for (int i = 0; i < RUN; i++) begin
       begin_cycle();
-      keep_raised(ids, '1, '1, 1'b0, NUM_PORTS, 1, 1, 100);
+      keep_raised(ids, '1, '1, 1'b0, NUM_PORTS, 1, 1, 100, 0);
       end_cycle();
       read_at[i]  = (acc_rd != '0);
       write_at[i] = (acc_wr != '0);
