@@ -73,9 +73,10 @@ Path of a frame
    when the wanted one is empty, and links it behind the previous cell of the
    frame. Consecutive cells of a port alternate banks.
 3. Eight beats make a 256-bit word, written through the bank arbiter into
-   (cell, word). A word goes straight into the write request register when
-   nothing waits ahead of it, and a word that waits for its cell is loaded in
-   the cycle the cell is answered.
+   (cell, word). Consecutive words of a cell lie in alternate banks. A word
+   goes straight into the write request register when nothing waits ahead of
+   it, and a word that waits for its cell is loaded in the cycle the cell is
+   answered.
 4. The port registers its end-of-frame descriptor in the cycle in which the
    last word is accepted (its ready), so the pipeline sees it one cycle
    later. Every frame that started sends one, dropped frames too, so the
@@ -175,8 +176,8 @@ first, then lossless frames that spend one together with the promoted
 heads, then the rest, and each tier goes by age. A credit that a lower tier
 could have used stays for the next cycle. We do this because a promoted head
 or a lossless frame for the ring is an extra lossless pick, and in the
-one-bank collision of the latency budget (40 cycles, no spare) one such pick
-in the cycle the last frame is offered would add a cycle to it.
+collisions of the latency budget one such pick in the cycle the last frame
+is offered would add a cycle to them.
 
 The park only helps while it holds every frame of its port that is ahead of
 the lossless one. A burst long enough to fill it leaves the rest of the
@@ -383,6 +384,18 @@ and should be placed at the output pins. The finish waits one cycle in a flop
 inside the reference counts before it enters their pipeline, so
 ``i_fin_valid`` reaches nothing else.
 
+The lowest bit of a cell's number gives the bank of its word 0, and the
+words of a cell alternate banks from there. Word w of cell c lies in bank
+c[0] XOR w[0], at row {c[10:1], w[1], c[0]} of that bank. For example, rows
+12 to 15 of bank 0 hold word 0 of cell 6, word 1 of cell 7, word 2 of cell 6
+and word 3 of cell 7, and the same rows of bank 1 hold the other four words
+of these two cells. Word 0 of a cell lies in the bank of the free list it
+came from, so allocation picks the bank of a frame's first word. The words
+of a frame then alternate banks, and when many frames end together their
+final words split over both write lanes, whichever bank their cells came
+from. The arbiter works out each request's bank where the request enters
+its flop and keeps it in a flop beside it.
+
 The capture flops are inside the RAM wrapper. Each bank of 4,096 words of
 256 bits is built from two rows of four 2,048 x 64 macros, and the macros
 take 9.0 ns from clock to data at the slow corner. That leaves no room for
@@ -518,7 +531,8 @@ through the bank 1 readers, and the writes of bank 0 would get too few
 cycles to keep up with the ingress ports at line rate.
 
 One lane a cycle is not enough when many lossless frames end together with
-their last words in one bank. Each bank therefore has a holding buffer of
+their last words in one bank, as frames of up to 64 bytes whose cells all
+lie in one bank do. Each bank therefore has a holding buffer of
 eight lossless words in flops, filled through the other bank's lane. In a
 cycle in which the other lane picks no write of a port and no lossless write
 of its bank waits (its bank has no write of a port waiting, or is kept for a
@@ -565,10 +579,10 @@ A write of a held word, which happens when a cell is freed and handed out
 again before its old word was drained, does not go to the bank directly.
 A lossless one may follow the old word through the buffer, which keeps
 their order, and a best-effort one waits for the drain. For
-example, when ten lossless frames end in one cycle with their twenty last
-words in bank 0 and bank 1 has nothing to write, bank 0 takes two of them a
-cycle until its buffer holds eight, and each drain then makes room for one
-more.
+example, when ten 64-byte lossless frames end in one cycle with their cells
+in bank 1, their last words (word 1) all lie in bank 0. With bank 1 having
+nothing to write, bank 0 takes two of them a cycle while its buffer has
+room, and once the buffer is full each drain makes room for one more.
 
 Worked out in the order above, these rules would put the held compares,
 the read pick, the kept bank, a write round robin and the spill round robin
@@ -808,8 +822,7 @@ while eight busy ports take their next best-effort frames
        and the holding buffers)
      - 2
      - up to 1 (one best-effort read per bank)
-     - up to 10 with the final words in both banks, up to 17 in one bank
-       (see below)
+     - up to 10 (the final words lie ten in each bank, see below)
      - about 5 for the first final word, because the lanes write every
        port's word before the last first
    * - Written, finish offered and taken into the take register (lossless
@@ -858,19 +871,11 @@ port measures 21 to 24 (``test_idle_port_latency``). The last row covers the
 reads of words 1 and 2, which the read priority budget below follows to
 the MAC.
 
-With the twenty final words of the collision in both banks, the two lanes
-take them at about 1.5 a cycle. With all of them in bank 0 and best-effort
-readers of bank 0 (the busy ports), the bank is kept for a best-effort read
-every other cycle while the holding buffer has room, so bank 0 takes 12
-words in 8 cycles (two in a cycle that is not kept, the one through the
-buffer in a cycle that is) and the buffer is full. The drains are then
-urgent and count as lossless writes, so the reads get one cycle in three and
-bank 0 takes a word in each of the other two. The last 8 words need 12
-cycles, and the twentieth word is picked at L + 20 and ready at L + 21, 17
-cycles later than alone (L is the cycle of the last beat in). The write
-spread and the descriptor queue overlap, because each descriptor waits only
-for its own last word. So the frame taken last gets 20 + 17 cycles, and one
-more for its word read among best-effort readers, which is 38.
+The final words of a 65-byte frame are words 1 and 2 of its cell, which lie
+in different banks. The twenty final words of the collision therefore lie
+ten in each bank, whichever bank the ten first cells came from, and the two
+lanes take them at about 1.5 a cycle. The write spread and the descriptor
+queue overlap, because each descriptor waits only for its own last word.
 
 With ten idle ports the writes and the takes add up instead of overlapping.
 Each lane writes round robin, and the word before the last of every frame
@@ -907,10 +912,10 @@ word ready by L + 9, and that the ten are then taken one a cycle. 64-byte
 frames leave 4 cycles earlier. A frame of 129 or 257 bytes asks for its last
 cell with its last beat, so its last word waits for that cell, and ten such
 frames ending together were not run. With all ten
-first cells in one bank the first last word is ready only at L + 9, the
-takes run from L + 11 to L + 20, and the frame taken last leaves at L + 41,
-one cycle over the bound (``test_ten_idle_ports_one_bank[full-bank0]``,
-``[full-bank1]``).
+first cells in one bank the final words still lie ten in each bank, and the
+frame taken last leaves at most 37 cycles after its last byte in
+(``test_ten_idle_ports_one_bank[full-bank0]``, ``[full-bank1]``, ``make
+test``).
 
 The measured figures of every case are in the README. The per-stage split
 under contention comes from traces of single runs and from a probe of the
