@@ -32,9 +32,10 @@ duplicate discard table handles HSR and PRP.
   start bit and an error bit on ingress and an abort bit on egress.
 - Parser for 802.1Q, HSR tag and PRP trailer, programmable GOOSE, SV and PTP
   EtherTypes, trust and default priority per port, priority-to-class table.
-- 2,048 cells of 128 bytes in two single-port banks, a word read and a
-  word write or two word writes per cycle, urgent and then lossless reads
-  oldest first, frames stored once for every destination.
+- 2,048 cells of 128 bytes in two single-port banks, with the words of
+  each cell alternating banks, a word read and a word write or two word
+  writes per cycle, urgent and then lossless reads oldest first, frames
+  stored once for every destination.
 - Egress word reads turn urgent on a 1 Gb/s line schedule, so a frame that
   has started at a 1 Gb/s MAC gets its words whatever the other ports read.
 - Admission with guaranteed pools per class, a shared pool with dynamic
