@@ -982,8 +982,7 @@ a frame start: an idle port whose edit strips a tag while nine other ports
 have urgent reads, and a lossless frame whose word 1 is still held. Holding
 the first beat until word 1 is ready closes both, but in our runs it cost
 one to three cycles in the one-bank collisions behind best-effort frames and
-with copies of a redundant frame, which have none to spare, so the design
-does not hold it.
+with copies of a redundant frame, so the design does not hold it.
 
 *Link reads.* A link read of a port is lossless, waits for at most nine
 older link reads, and is answered within 14 cycles. It is raised when the
