@@ -127,6 +127,7 @@ module kf_egr_port
   logic   [           1:0] act_strip_r;
   logic   [           1:0] strip_beats;
   sched_t                  sched_base;
+  sched_t                  sched_next;
   logic                    act_started;
 
   // Reader
@@ -176,6 +177,7 @@ module kf_egr_port
       .o_flush_len       (flush_len),
       .o_early_word      (early_word),
       .i_sched_base      (sched_base),
+      .i_sched_next      (sched_next),
       .i_strip_beats     (act_strip_r),
       .i_started         (act_started)
   );
@@ -300,6 +302,14 @@ module kf_egr_port
       sched_base = sched_base + sched_t'(LINE_FRAME_GAP);
     end
     act_started = send_bytes_r < SEND_BYTES_W'(act_len_r);
+  end
+
+  // Line time until the MAC reaches byte 0 of a frame not planned yet
+  always_comb begin
+    sched_next = sched_t'(line_r) + sched_t'(LINE_BYTE) * sched_t'(send_bytes_r);
+    if (send_bytes_r != '0) begin
+      sched_next = sched_next + sched_t'(LINE_FRAME_GAP);
+    end
   end
 
   always_ff @(posedge i_clk) begin

@@ -7,8 +7,8 @@
 // when the word FIFO has room for every outstanding response, and the head
 // cell is released when the response to the last word has arrived. Reads of
 // a lossless frame are lossless. A word read turns urgent when a 1 Gb/s line
-// would need its word within the urgent read bound, and word 0 of a lossless
-// frame taken by an idle port is urgent from the start.
+// would need its word within the urgent read bound, word 0 included, and word
+// 0 of a lossless frame taken by an idle port is urgent from the start.
 module kf_egr_read
   import kf_tm_pkg::*;
   import kf_egr_pkg::*;
@@ -83,10 +83,11 @@ module kf_egr_read
     // Word 0 of the pending frame requested before its plan
     output logic o_early_word,
 
-    // Line time until a 1 Gb/s MAC reaches byte 0 of the active frame, the
-    // beats its edit strips ahead of the body, from the frame's plan, and
-    // whether the MAC has taken the frame's first beat
+    // Line time until a 1 Gb/s MAC reaches byte 0 of the active frame and of
+    // a frame not planned yet, the beats the active frame's edit strips ahead
+    // of the body, from its plan, and whether the MAC has taken its first beat
     input sched_t       i_sched_base,
+    input sched_t       i_sched_next,
     input logic   [1:0] i_strip_beats,
     input logic         i_started
 );
@@ -111,7 +112,8 @@ module kf_egr_read
   // bound of a read that is not held. A busy port reads it while the frame
   // in progress and the gap go out. At the full level it turns urgent at
   // almost every frame start, ahead of the word 0 reads of other ports that
-  // take in the same cycle, and their first beats come late.
+  // take in the same cycle, and their first beats come late. Word 0 is due at
+  // the same level before the MAC wants the frame's first beat.
   localparam int START_BOUND = 13;
   localparam int START_LINE = LINE_CYCLE * (START_BOUND + 5);
 
@@ -153,6 +155,9 @@ module kf_egr_read
   logic                            pend_lossless_nxt;
   logic                            pend_hurry_r;
   logic                            pend_hurry_nxt;
+  logic                            pend_due_r;
+  logic                            pend_due_nxt;
+  logic                            next_due;
   early_state_t                    early_state_r;
   early_state_t                    early_state_nxt;
   egr_cfg_t                        pend_cfg_r;
@@ -188,6 +193,8 @@ module kf_egr_read
   logic                            sched_urgent_r;
   logic                            sched_urgent_nxt;
   sched_t                          sched_need;
+  logic                            first_due;
+  logic                            word_due;
   logic                            sched_due;
   link_state_t                     link_state_r;
   link_state_t                     link_state_nxt;
@@ -240,6 +247,11 @@ module kf_egr_read
   logic         [  CELL_IDX_W-1:0] last_cell_idx;
   frame_words_t                    frame_words;
 
+  // Word 0 of the pending frame turns urgent once the MAC would want its first
+  // beat within the start level, counted from the frames planned ahead of it.
+  // The flag waits a flop, to keep the compare off the request.
+  assign next_due = i_sched_next <= sched_t'(START_LINE);
+
   // Pending slot
   always_comb begin
     pend_state_nxt = pend_state_r;
@@ -247,6 +259,7 @@ module kf_egr_read
     pend_flush_nxt = pend_flush_r;
     pend_lossless_nxt = pend_lossless_r;
     pend_hurry_nxt = pend_hurry_r;
+    pend_due_nxt = pend_due_r || next_due;
     pend_cfg_nxt = pend_cfg_r;
     pend_meta_nxt = pend_meta_r;
     info_valid_nxt = 1'b0;
@@ -276,6 +289,7 @@ module kf_egr_read
 
     case (pend_state_r)
       PEND_IDLE: begin
+        pend_due_nxt = head_take && next_due;
         if (head_take) begin
           pend_state_nxt          = i_meta_rd_ready ? PEND_META_WAIT : PEND_META_REQ;
           pend_cell_nxt           = i_head_cell;
@@ -377,7 +391,7 @@ module kf_egr_read
       o_rd_req.cell_id  = head_take ? i_head_cell : pend_cell_r;
       o_rd_req.word     = '0;
       o_rd_req.lossless = head_take ? i_head_lossless : pend_lossless_r;
-      o_rd_urgent       = head_take ? head_hurry : pend_hurry_r;
+      o_rd_urgent       = head_take ? head_hurry : (pend_hurry_r || pend_due_r);
     end
     o_rd_valid  = act_rd_valid || early_valid;
     rd_fire     = o_rd_valid && i_rd_ready;
@@ -391,13 +405,16 @@ module kf_egr_read
 
   // Urgency of the active frame's next word read. Stored word k first shows
   // in output beat 8k minus the stripped beats, so it must be in the FIFO
-  // when a 1 Gb/s MAC takes the beat before that one. The flag is kept until
-  // the read's ready, and the plan must be in before the schedule applies.
+  // when a 1 Gb/s MAC takes the beat before that one. Word 0 must be there
+  // when the MAC would take beat 0. The flag is kept until the read's ready,
+  // and the plan must be in before the schedule applies.
   always_comb begin
     sched_need = i_sched_base + sched_t'(BEATS_PER_WORD * BEAT_BYTES * LINE_BYTE) * sched_t'(act_word_r)
         - sched_t'(BEAT_BYTES * LINE_BYTE) * (sched_t'(i_strip_beats) + sched_t'(1));
-    sched_due = act_valid_r && !o_frame_valid && (act_word_r != '0) && (sched_need <= sched_t'(
-        (i_started || (act_word_r != frame_words_t'(1))) ? URGENT_LINE : START_LINE));
+    first_due = i_sched_base <= sched_t'(START_LINE);
+    word_due = sched_need <= sched_t'(
+        (i_started || (act_word_r != frame_words_t'(1))) ? URGENT_LINE : START_LINE);
+    sched_due = act_valid_r && !o_frame_valid && ((act_word_r == '0) ? first_due : word_due);
     sched_urgent_nxt = !rd_fire && (sched_urgent_r || sched_due);
   end
 
@@ -422,7 +439,7 @@ module kf_egr_read
       act_word_nxt      = frame_words_t'((early_state_r == EARLY_DONE) || early_fire);
       act_last_word_nxt = frame_words - 1'b1;
       act_lossless_nxt  = pend_lossless_r;
-      act_hurry_nxt     = pend_hurry_r;
+      act_hurry_nxt     = pend_hurry_r || pend_due_r || next_due;
       link_state_nxt    = (frame_words > frame_words_t'(WORDS_PER_CELL)) ? LINK_REQ : LINK_IDLE;
     end
 
@@ -525,6 +542,7 @@ module kf_egr_read
       pend_flush_r      <= 1'b0;
       pend_lossless_r   <= 1'b0;
       pend_hurry_r      <= 1'b0;
+      pend_due_r        <= 1'b0;
       early_state_r     <= EARLY_NONE;
       pend_cfg_r        <= '0;
       pend_meta_r       <= '0;
@@ -555,6 +573,7 @@ module kf_egr_read
       pend_flush_r      <= pend_flush_nxt;
       pend_lossless_r   <= pend_lossless_nxt;
       pend_hurry_r      <= pend_hurry_nxt;
+      pend_due_r        <= pend_due_nxt;
       early_state_r     <= early_state_nxt;
       pend_cfg_r        <= pend_cfg_nxt;
       pend_meta_r       <= pend_meta_nxt;
