@@ -635,8 +635,8 @@ serves urgent reads first. A read belongs to one of three tiers.
      - Word reads
      - Order
    * - Urgent
-     - Word 0 of a lossless frame taken by an idle port, and any read from
-       word 1 on once it is due (below)
+     - Word 0 of a lossless frame taken by an idle port, and any other read
+       once it is due (below)
      - Oldest first
    * - Lossless
      - Every other word read of a lossless frame
@@ -678,6 +678,22 @@ cycle, and with every quantum at its minimum one first beat in 390 came 8
 cycles late (``test_first_beat_deadline_at_minimum_quantum``). The reader
 keeps the flag from the cycle after the read is due until its ready, so it
 never falls early. The schedule starts once the frame's plan is in.
+
+Word 0 has a due time of its own, because a best-effort read goes only when
+no urgent or lossless read can, and ports reading lossless frames at the full
+AXI rate would otherwise hold it off for as long as they have frames. It must
+be in the FIFO when a 1 Gb/s MAC would take beat 0, and its read is due at 18
+cycles like word 1. Before a frame's plan is in, the port counts that time
+from the count, the bytes left of the frames ahead and the gap after them,
+which is the line continued past the frame ahead. Once the plan is in it is
+the line time to byte 0 given above. Either way the flag takes one flop, and
+a flag raised ahead of the plan passes to the active frame with the read. For
+example, a 1 Gb/s MAC wants the first beat of a busy port's next frame about
+21 cycles after the pick window opens (Queues and scheduling in the interface
+specification), so word 0 turns due within a few cycles of the take. On an
+idle port whose MAC takes at 1 Gb/s the count holds at most the gap after the
+last frame, so word 0 is due from the cycle after the take. A MAC faster than
+the line leaves a lead in the count, and word 0 is due that much later.
 
 The word FIFO stays four words deep. A read of word k is raised once word
 k - 4 has left the FIFO, which at 1 Gb/s is 24 beats (61 cycles) before the
@@ -947,6 +963,12 @@ A read that is not held is ready within 13 cycles. After the 23 the word
 needs 4 cycles to reach the FIFO and the model rounds up by one, which gives
 the due level of 28 cycles of line time. Only lossless words are ever held.
 
+A due word 0 read adds at most one urgent read per port, and the count of
+nine still holds. The reader raises word 0 ahead of the plan only once the
+frame ahead has issued its last read, and the active frame asks for the same
+word when it takes the request over, so a port still has one word read
+waiting at a time.
+
 *Frame continuity inside a frame.* A read turns due 28 cycles before the MAC
 needs its word and is then ready in time. The read of word k is raised once
 word k - 4 has left the FIFO, 61 cycles ahead at 1 Gb/s, so it turns urgent
@@ -962,23 +984,26 @@ last words of a lossless frame that has just been written can be held.
 
 *Frame start.* The first beat of a frame goes out as soon as word 0 is in,
 and a 1 Gb/s MAC wants word 1 five to eight beats later, 10 to 17 cycles
-after the first beat depending on the bytes stripped. The read of word 1
-must then be ready 6 to 13 cycles after the first beat. On an idle port it
-is raised when the frame becomes active, two cycles before the first beat
-can be taken when the metadata read does not wait, and it is due one cycle
-later. From there it is ready after three cycles and its waits, which may
-be eleven cycles without strips, nine with a VLAN tag stripped, six with an
-HSR tag stripped and four with both. The bound allows 10, or 20 when the
-word is held. On a busy port the first beat comes at least 17 cycles after
-the take, because the frame in progress has at most 8 bytes left and the gap
-follows, and word 1 turns due 18 cycles before it is needed, which is
-enough for a read that is not held. So the bound is not met in every case at
-a frame start: an idle port whose edit strips a tag while nine other ports
-have urgent reads, and a lossless frame whose word 1 is still held. Holding
-the first beat until word 1 is ready closes both, but in our runs it cost
-one to three cycles in the one-bank collisions behind best-effort frames and
-with copies of a redundant frame, which have none to spare, so the design
-does not hold it.
+after the first beat depending on the bytes stripped. The read of word 1 must
+then be ready 6 to 13 cycles after the first beat. On an idle port it is
+raised when the frame becomes active, two cycles before the first beat can be
+taken when the metadata read does not wait, and it is due one cycle later.
+From there it is ready after three cycles and its waits, which may be eleven
+cycles without strips, nine with a VLAN tag stripped, six with an HSR tag
+stripped and four with both. The bound allows 10, or 20 when the word is
+held. On a busy port the first beat comes at least 17 cycles after the take,
+because the frame in progress has at most 8 bytes left and the gap follows,
+and word 1 turns due 18 cycles before it is needed, which is enough for a
+read that is not held. Word 0 turns due 18 cycles before a 1 Gb/s MAC would
+take the first beat, so a read that is not held is in the FIFO in time. The
+editor and the output register can then offer the first beat up to two cycles
+after the line would take it, which moves the frame start but leaves no gap
+inside the frame. So the bound is not met in every case at a frame start: an
+idle port whose edit strips a tag while nine other ports have urgent reads,
+and a lossless frame whose word 1 is still held. Holding the first beat until
+word 1 is ready closes both, but in our runs it cost one to three cycles in
+the one-bank collisions behind best-effort frames and with copies of a
+redundant frame, which have none to spare, so the design does not hold it.
 
 *Link reads.* A link read of a port is lossless, waits for at most nine
 older link reads, and is answered within 14 cycles. It is raised when the
@@ -992,22 +1017,39 @@ cycle, as a lossless read does, and the ingress writes keep the two lanes
 and the holding buffers.
 
 *Target 4, idle port.* Word 0 of an idle port's lossless frame is urgent, so
-it comes before the reads of lossless frames on busy ports, which now read
-as lossless too, as the idle port's lossless reads came before the busy
-ports' best-effort reads before. A busy port's read is urgent only when it
-is due, which inside a frame at 1 Gb/s means it has waited 33 cycles, and at
-a frame start that word 1 is still missing 18 cycles before the MAC needs
-it. The rows of the lossless latency budget above are otherwise unchanged.
+it comes before the reads of lossless frames on busy ports, which now read as
+lossless too, as the idle port's lossless reads came before the busy ports'
+best-effort reads before. A busy port's read is urgent only when it is due,
+which inside a frame at 1 Gb/s means it has waited 33 cycles, and at a frame
+start that word 0 or word 1 is still missing 18 cycles before the MAC needs
+it. Word 0 of a busy port turns due within a few cycles of its take, so when
+busy ports take shortly before an idle port and their word 0 reads still
+wait, up to eight of them are older urgent reads and go first. The collision
+column of the lossless latency budget allows one cycle in the row of the
+metadata and word 0 reads, which does not cover them, so for the collision we
+have only the measured figure. The idle port measures up to 38 cycles in the
+pick collisions with the first cells in both banks
+(``test_idle_port_pick_collision``) and with all of them in one bank
+(``test_idle_port_pick_collision_one_bank``).
 
 *Target 4, busy port.* A lossless frame taken by a busy port reads as
 lossless, so full-rate MACs reading lossless frames on idle ports no longer
 hold its word 0 off, and the frame in progress keeps its 1 Gb/s pace, so it
-ends in its line time. The frame then waits for at most the frame in
-progress and its gap, as the interface specification states.
+ends in its line time. A best-effort frame that the port took in the last 8
+bytes of the frame in progress starts within its line time too, because its
+word 0 turns due like the later words. The lossless frame then waits for at
+most those two frames and their gaps, as the interface specification states.
+With nine full-rate ports reading lossless frames meanwhile, the best-effort
+frame starts 16 cycles after the frame ahead ends and the lossless frame
+behind it leaves 348 cycles after its last byte in
+(``test_starved_best_effort_line``), and 22 and 309 cycles with the busy
+port's MAC at the full AXI rate (``test_starved_best_effort_full``), against
+1,038.
 
 *Line rate.* At line rate the ports read at most 0.53 words a cycle, reads
-wait only a few cycles, and inside a frame none turns due. When all ten
-ports take in one cycle, their reads of word 0 are not urgent and still go
-one a cycle, and the first-beat budget of Queues and scheduling in the
-interface specification holds as before. The reads of word 1 turn due only
-18 cycles before they are needed, when the word 0 reads are done.
+wait only a few cycles, and inside a frame none turns due. When all ten ports
+take in one cycle, their reads of word 0 still go one a cycle, those that
+turn due while they wait oldest first, and the first-beat budget of Queues
+and scheduling in the interface specification holds as before. The reads of
+word 1 turn due only 18 cycles before they are needed, when the word 0 reads
+are done.
