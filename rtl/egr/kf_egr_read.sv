@@ -194,7 +194,6 @@ module kf_egr_read
   logic                            sched_urgent_nxt;
   sched_t                          sched_need;
   logic                            first_due;
-  logic                            word_due;
   logic                            sched_due;
   link_state_t                     link_state_r;
   link_state_t                     link_state_nxt;
@@ -405,17 +404,17 @@ module kf_egr_read
 
   // Urgency of the active frame's next word read. Stored word k first shows
   // in output beat 8k minus the stripped beats, so it must be in the FIFO
-  // when a 1 Gb/s MAC takes the beat before that one. Word 0 must be there
-  // when the MAC would take beat 0. The flag is kept until the read's ready,
-  // and the plan must be in before the schedule applies.
+  // when a 1 Gb/s MAC takes the beat before that one. The flag is kept until
+  // the read's ready, and the plan must be in before the schedule applies.
+  // Word 0 must be there when the MAC would take beat 0. Its flag has a flop
+  // of its own, to keep its compare off the longer one of the later words.
   always_comb begin
     sched_need = i_sched_base + sched_t'(BEATS_PER_WORD * BEAT_BYTES * LINE_BYTE) * sched_t'(act_word_r)
         - sched_t'(BEAT_BYTES * LINE_BYTE) * (sched_t'(i_strip_beats) + sched_t'(1));
-    first_due = i_sched_base <= sched_t'(START_LINE);
-    word_due = sched_need <= sched_t'(
-        (i_started || (act_word_r != frame_words_t'(1))) ? URGENT_LINE : START_LINE);
-    sched_due = act_valid_r && !o_frame_valid && ((act_word_r == '0) ? first_due : word_due);
+    sched_due = act_valid_r && !o_frame_valid && (act_word_r != '0) && (sched_need <= sched_t'(
+        (i_started || (act_word_r != frame_words_t'(1))) ? URGENT_LINE : START_LINE));
     sched_urgent_nxt = !rd_fire && (sched_urgent_r || sched_due);
+    first_due = act_valid_r && !o_frame_valid && (i_sched_base <= sched_t'(START_LINE));
   end
 
   // Active frame and link reads
@@ -427,7 +426,7 @@ module kf_egr_read
     act_word_nxt      = act_word_r;
     act_last_word_nxt = act_last_word_r;
     act_lossless_nxt  = act_lossless_r;
-    act_hurry_nxt     = act_hurry_r;
+    act_hurry_nxt     = act_hurry_r || first_due;
     link_state_nxt    = link_state_r;
     link_next_nxt     = link_next_r;
 
