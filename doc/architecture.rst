@@ -686,14 +686,15 @@ be in the FIFO when a 1 Gb/s MAC would take beat 0, and its read is due at 18
 cycles like word 1. Before a frame's plan is in, the port counts that time
 from the count, the bytes left of the frames ahead and the gap after them,
 which is the line continued past the frame ahead. Once the plan is in it is
-the line time to byte 0 given above. Either way the flag takes one flop, and
-a flag raised ahead of the plan passes to the active frame with the read. For
-example, a 1 Gb/s MAC wants the first beat of a busy port's next frame about
-21 cycles after the pick window opens (Queues and scheduling in the interface
-specification), so word 0 turns due within a few cycles of the take. On an
-idle port whose MAC takes at 1 Gb/s the count holds at most the gap after the
-last frame, so word 0 is due from the cycle after the take. A MAC faster than
-the line leaves a lead in the count, and word 0 is due that much later.
+the line time to byte 0 given above. Either way the flag takes one flop of
+its own, and a flag raised ahead of the plan passes to the active frame with
+the read. For example, a 1 Gb/s MAC wants the first beat of a busy port's
+next frame about 21 cycles after the pick window opens (Queues and scheduling
+in the interface specification), so word 0 turns due within a few cycles of
+the take. On an idle port whose MAC takes at 1 Gb/s the count holds at most
+the gap after the last frame, so word 0 is due from the cycle after the take.
+A MAC faster than the line leaves a lead in the count, and word 0 is due that
+much later.
 
 The word FIFO stays four words deep. A read of word k is raised once word
 k - 4 has left the FIFO, which at 1 Gb/s is 24 beats (61 cycles) before the
@@ -1027,10 +1028,13 @@ busy ports take shortly before an idle port and their word 0 reads still
 wait, up to eight of them are older urgent reads and go first. The collision
 column of the lossless latency budget allows one cycle in the row of the
 metadata and word 0 reads, which does not cover them, so for the collision we
-have only the measured figure. The idle port measures up to 38 cycles in the
+have only the measured figures. The idle port measures up to 38 cycles in the
 pick collisions with the first cells in both banks
-(``test_idle_port_pick_collision``) and with all of them in one bank
-(``test_idle_port_pick_collision_one_bank``).
+(``test_idle_port_pick_collision``), with all of them in one bank
+(``test_idle_port_pick_collision_one_bank``) and with a best-effort frame
+ahead on every port (``test_lossless_after_best_effort``), and up to 40, with
+no cycle to spare, with copies of a redundant frame in bank 1
+(``test_idle_port_pick_collision_twin``).
 
 *Target 4, busy port.* A lossless frame taken by a busy port reads as
 lossless, so full-rate MACs reading lossless frames on idle ports no longer
