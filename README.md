@@ -126,6 +126,7 @@ column is the requirement.
 | Lossless frame to an idle port, ten 65-byte lossless frames ending in one cycle while eight busy ports pick their next frames together | 40 cycles | first cells split over both banks: 32 to 34 cycles to idle port 1 over the nine sources, 33 to 35 to port 0. All ten first cells in one bank: 35 to 39 cycles to idle port 1, 35 to 39 to port 0, over both banks and the nine sources. With the ingress beats handed over once their bytes are in (byte-paced MAC), the one-bank cases reach 41 to 46 cycles (see Known issues) | `make test` (`test_idle_port_pick_collision`, `test_idle_port_pick_collision_one_bank`) |
 | Lossless frame to an idle port, every port idle: ten 65-byte GOOSE frames, one from each port to another, first and last beats in one cycle, random destinations, 200 rounds per set, with the ten first cells split over both banks, all in bank 0 or all in bank 1 | 40 cycles | At 1 Gb/s ingress and egress, with the ingress beats spread over the wire time or handed over once their bytes are in: 23 to 37 cycles split, 24 to 38 in bank 0 and in bank 1. At the full AXI rate both ways: 25 to 39 cycles split. Not met in one bank at the full AXI rate, up to 41 cycles in bank 0 (41 in 68 of 200 rounds) and in bank 1 (41 in 91 of 200 rounds) | `make test` (`test_ten_idle_ports`, `test_ten_idle_ports_one_bank`) |
 | Lossless frames on random rounds: up to ten ending in one cycle, all in one bank or spread, 60 to 1,522 bytes, multicast GOOSE, copies of redundant frames, best-effort load on every port, pause on best-effort priorities, off, PRP, HSR and both in turn, register writes in flight; 12 runs of 20 rounds | 40 cycles to an idle port, one maximum-size frame (1,038 cycles) to a busy port | 30 to 34 cycles to idle ports, 725 to 928 to busy ports, at most 18 cycles after the frame ahead | `make test` (`test_lossless_latency_random`) |
+| Lossless frames to idle ports during and right after full-rate bursts on all ten ports, in and out: 65-byte GOOSE frames inside, at the end of or behind each port's burst of 64- to 256-byte frames, 80 rounds a run, the load counted from the beats logged at the ports | 40 cycles while the ports ask for at most two words a cycle over any 64 cycles | Short bursts (3 runs, worst 64-cycle window 1.16 to 1.21 words a cycle): 23 to 27 cycles. Longer bursts (worst window 1.88 to 1.93 words a cycle): 23 to 34 cycles in 4 of 6 runs, 44 and 50 cycles in the other two (see Known issues) | `make test` (`test_load_span.py::test_full_rate_bursts`) |
 | Ten 65-byte lossless frames ending in one cycle in one bank, two of them copies of one redundant GOOSE frame | 40 cycles | 36 to 37 cycles without frames ahead; 35 cycles with a best-effort frame ahead on every port, after reset and over a sweep of the pick period. With byte-paced ingress 41 to 42 cycles without frames ahead (see Known issues) | `make test` (`test_idle_port_pick_collision_twin`, `test_lossless_after_best_effort`, `test_lossless_after_best_effort_sweep`) |
 | Lossless frame to a busy 1 Gb/s port while eight idle full-rate ports read 1,518-byte lossless frames | one maximum-size frame: 1,038 cycles | 842 cycles | `make test` (`test_busy_port_lossless_reads`) |
 | No gap inside a frame at a 1 Gb/s MAC (`tready` high, `tvalid` low) | none | none in the 366 top-level tests, each of which checks every 1 Gb/s egress MAC, among them `test_start_reads.py`, which aims nine word 0 reads of idle ports at the word 1 read of a frame on the wire | `make test` |
@@ -231,6 +232,21 @@ other problem it finds, or a pass, fails `make test`
   up to 41 cycles (`test_read_review.py::test_held_word_one_bank`). An older
   urgent read of a held word closes its bank to younger reads until the
   drains reach its word, which no budget counts.
+- Target 4 is missed within the latency load by a GOOSE frame that follows
+  frames of its own ingress port at the full AXI rate. Seven ports send
+  best-effort frames to each other at the full rate both ways (1.75 words a
+  cycle), and 65-byte GOOSE frames go to the three idle ports, at most 1.998
+  words a cycle over any 64 cycles. A GOOSE frame sent inside a busy port's
+  stream leaves up to 60 cycles after its last byte in (43 to 60 at worst
+  in each of four runs of 80 rounds), while GOOSE frames from ports that
+  send nothing else leave within 27 (`test_load_span.py::
+  test_full_rate_background`). Full-rate bursts on all ten ports at up to
+  1.93 words a cycle miss it in two of six runs, with 50 and 44 cycles
+  (`test_full_rate_bursts[edge-2]`, `[edge-6]`). In three misses examined,
+  the source port's `o_rx_tready` fell within three cycles of the GOOSE
+  frame's last beat and stayed low for about 20 cycles. The load is counted
+  from the beats logged at the ports, and an egress frame with a gap inside
+  counts at its worst, so the true load is at most the figure given.
 - A test draft whose full-rate lossless readers were fed from sources that
   ignore pause saw one or two lossless frames per port dropped by admission
   (`DROP_ADMIT`) where the model drops none. Which of the two follows the
