@@ -67,6 +67,18 @@ def check_problems(name, problems):
     raise AssertionError(text)
 
 
+# Ingress pacing and egress MAC of each pacing set. At mac pacing an ingress MAC hands a
+# beat over once its bytes are in at 1 Gb/s, a beat every 2.56 cycles.
+PACINGS = {"line": ("line", "line"), "full": ("full", "on"), "mac": ("mac", "line")}
+
+
+def mac_span(size):
+    """Cycles from first beat to last of a frame of size bytes at mac pacing, which is the
+    line time of the bytes after the first beat and the FCS, give or take the rounding to
+    whole cycles."""
+    return {size * 16 // 25, -(-size * 16 // 25)}
+
+
 class Bench:
     """One simulation run, replayed on the model in the order the log gives."""
 
@@ -422,6 +434,21 @@ class Bench:
             self.problems.append(f"stall lines for {len(self.log.stall)} ports")
         if stalls:
             self.problems.append(Miss("stall", f"ingress stalled at line rate: {stalls}"))
+
+    def check_pacing(self, pacing):
+        """At mac pacing, no stall and every last beat where the pacing puts it, so that a
+        mac set which ran at another pace is never taken for one."""
+        if PACINGS[pacing][0] != "mac":
+            return
+        self.check_no_stall()
+        for record in self.log.txq:
+            # A stall pushes the beats back and is reported on its own
+            if self.log.stall.get(record.port):
+                continue
+            span = record.last - record.first
+            if span not in mac_span(len(self.stim.frame(record.port, record.index).data)):
+                self.problems.append(f"port {record.port} frame {record.index}: last beat "
+                                     f"{span} cycles after the first at mac pacing")
 
     def check(self):
         check_problems(self.name, self.problems)

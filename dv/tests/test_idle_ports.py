@@ -6,20 +6,15 @@ from collections import Counter, defaultdict
 import pytest
 
 import kf_regmap as rm
-from conftest import Miss
+from conftest import PACINGS, Miss, mac_span
 from test_targets import (COLLISION_SIZE, LATENCY_LIMIT, figure, first_cell_banks, goose_like,
                           steer_banks)
 
-# Ingress pacing and egress MAC of each case
-PACINGS = {"line": ("line", "line"), "full": ("full", "on"), "mac": ("mac", "line")}
 SEEDS = {"line": 0xB10, "full": 0xB20, "mac": 0xB30}
 ROUNDS = 200
 TAG = 0xB00
 STEER_TAG = 0xB40
 BEATS = -(-COLLISION_SIZE // 4)
-# Cycles from first beat to last at byte pacing, which is the line time of the frame's last
-# 61 bytes and its FCS, give or take the rounding to whole cycles
-MAC_SPAN = {COLLISION_SIZE * 16 // 25, -(-COLLISION_SIZE * 16 // 25)}
 # Cycles without an egress beat after a round, then a random gap ahead of the next one.
 # Every egress line is free again by then, so a MAC takes a first beat in the cycle it is
 # valid, and the logged first beat gives the latency.
@@ -107,7 +102,7 @@ def ten_idle_ports(bench, pacing, bank=None):
                                   f"wanted {dict(wanted)}")
         if pacing == "full" and end != first + BEATS - 1:
             bench.problems.append(f"round {number}: {BEATS} beats took {end - first + 1} cycles")
-        if pacing == "mac" and end - first not in MAC_SPAN:
+        if pacing == "mac" and end - first not in mac_span(COLLISION_SIZE):
             bench.problems.append(f"round {number}: last beat {end - first} cycles after the "
                                   f"first at byte pacing")
 

@@ -8,15 +8,16 @@ import pytest
 
 import frames
 import kf_regmap as rm
-from conftest import Miss
+from conftest import PACINGS, Miss
 from test_targets import (BUSY_LINE_LIMIT, COLLISION_OFFSETS, COLLISION_SIZE, COLLISION_START,
-                          LATENCY_LIMIT, MAX_EGRESS_BYTES, cells, figure, first_cell_banks,
-                          goose_like)
+                          ELIGIBLE_LIMIT, LATENCY_LIMIT, MAX_EGRESS_BYTES, cells, figure,
+                          first_cell_banks, goose_like, pick_window)
 
 # Ingress MAC pacing, as the testbench paces a line: 16/25 of a cycle per byte time
 BYTE_SUBCYCLES = 16
 SUBCYCLES = 25
 WIRE_OVERHEAD = 24
+PREAMBLE_FCS = 12
 BEAT_BYTES = 4
 MIN_STREAM = 60
 MAX_UNTAGGED = 1518
@@ -44,12 +45,16 @@ INTERLINKS = (rm.NUM_EDGE, rm.NUM_EDGE + 1)
 TWIN_MODES = {"prp": rm.MODE_PRP, "hsr": rm.MODE_HSR}
 
 
-def last_beat_cycle(before, size):
+def last_beat_cycle(before, size, pacing="line"):
     """Cycle of the last beat of a frame of size bytes, counted from the first beat slot of
     its port, when the frames of sizes before go ahead of it back to back at the line."""
     span = BYTE_SUBCYCLES * sum(length + WIRE_OVERHEAD for length in before)
-    beats = -(-size // BEAT_BYTES)
-    tail = BYTE_SUBCYCLES * (size + WIRE_OVERHEAD) * (beats - 1) // beats
+    if PACINGS[pacing][0] == "mac":
+        # the last beat once its bytes and the FCS are in
+        tail = BYTE_SUBCYCLES * (size + PREAMBLE_FCS)
+    else:
+        beats = -(-size // BEAT_BYTES)
+        tail = BYTE_SUBCYCLES * (size + WIRE_OVERHEAD) * (beats - 1) // beats
     return -(-(span + tail) // SUBCYCLES)
 
 
@@ -135,6 +140,7 @@ class Builder:
         self.rng = rng
         self.mode = mode
         self.one_bank = one_bank
+        self.pacing = "line"
         self.number = 0
         self.seq = 0
         self.taken = [0] * rm.NUM_PORTS
@@ -495,7 +501,11 @@ def check_drop_dup(bench, builder, pairs=0):
                               f"{twins} twin pairs in free order")
 
 
-def check_rounds(bench, builder, name):
+def check_rounds(bench, builder, name, eligible=False):
+    # With eligible set, a lossless frame to a busy port must also leave ahead of every frame
+    # taken in a pick window that opens more than 31 cycles after its last byte in. The bound
+    # leaves out frames that wait for own post credits, so only rounds with at most eight
+    # edge frames to the interlinks ending together may set it.
     log = bench.log
     out = defaultdict(list)
     for rx in log.rx:
@@ -504,6 +514,7 @@ def check_rounds(bench, builder, name):
     problems = bench.problems
     worst = {"idle": (-1, None), "busy": (-1, None)}
     after_ahead = -1
+    not_eligible = -1
     counts = defaultdict(int)
     largest_group = 0
 
@@ -586,6 +597,20 @@ def check_rounds(bench, builder, name):
                                          f"of {plan.size} B to {kind} port {port} in at {end}, "
                                          f"out at {departure.first}: {latency} cycles, limit "
                                          f"{limit}"))
+                if not eligible or port not in plan_round.busy:
+                    continue
+                sent = sorted((rx for rx in out[port] if rx.first < departure.first),
+                              key=lambda rx: rx.first)
+                for ahead_rx, following in zip(sent, sent[1:]):
+                    if pick_window(ahead_rx) > end + ELIGIBLE_LIMIT:
+                        not_eligible = max(not_eligible, pick_window(ahead_rx) - end)
+                        problems.append(Miss("latency", f"round {plan_round.number}: "
+                                             f"{plan.kind} to busy port {port} in at {end}, a "
+                                             f"frame taken from cycle {pick_window(ahead_rx)} "
+                                             f"left ahead of it at {following.first}, so it "
+                                             f"was not eligible {ELIGIBLE_LIMIT} cycles after "
+                                             f"its last byte in"))
+                        break
 
     if counts[("idle", True)] == 0:
         problems.append("no lossless frame met an idle port")
@@ -596,6 +621,8 @@ def check_rounds(bench, builder, name):
         figure(f"target4_{name}_{kind}_{'idle' if planned_idle else 'busy'}_planned", count,
                "copies")
     figure(f"target4_{name}_busy_after_ahead_max", after_ahead, "cycles")
+    if eligible:
+        figure(f"target4_{name}_busy_not_eligible_max", not_eligible, "cycles")
     figure(f"target4_{name}_together_max", largest_group, "frames")
     figure(f"target4_{name}_cycles", log.done, "cycles")
 
@@ -657,8 +684,8 @@ def lock_step_round(builder, number, wait, case, bank, busy=LOCK_STEP_BUSY,
         # A PRP copy is padded to 66 bytes and may end a cycle after the others
         copies, marker = builder.twin_frames(COLLISION_SIZE, builder.mode)
         before = [size for size, _ in case[twin[0]][0]]
-        offset = (last_beat_cycle(before, len(copies[0]))
-                  - last_beat_cycle(before, COLLISION_SIZE))
+        offset = (last_beat_cycle(before, len(copies[0]), builder.pacing)
+                  - last_beat_cycle(before, COLLISION_SIZE, builder.pacing))
         plans.append(Lossless(marker, twin, [0], len(copies[0]), "twin", bank, offset))
     for port in sorted(case):
         ahead, dest = case[port]
@@ -680,11 +707,13 @@ def lock_step_round(builder, number, wait, case, bank, busy=LOCK_STEP_BUSY,
     builder.rounds.append(Round(number, builder.mode, 0, plans, list(idle), list(busy), bank))
 
 
-def lock_step_run(bench, mode, rounds, **ports):
+def lock_step_run(bench, mode, rounds, pacing="line", **ports):
+    # The pacing sets only the ingress MACs
     builder = Builder(bench, random.Random(5), mode, True)
+    builder.pacing = pacing
     bench.cfg(rm.HOLDOFF, 0)
     bench.cfg(rm.RED_CTRL, mode)
-    bench.pace_all("line")
+    bench.pace_all(PACINGS[pacing][0])
     bench.wait(400)
     for number, (wait, case, bank) in enumerate(rounds):
         lock_step_round(builder, number, wait, case, bank, **ports)
@@ -692,7 +721,15 @@ def lock_step_run(bench, mode, rounds, **ports):
     bench.drain()
     read_counters(bench, builder)
     bench.run(keep_errors=True)
+    bench.check_pacing(pacing)
     return builder
+
+
+def lock_step_name(name, pacing):
+    return name if pacing == "line" else f"{name}_{pacing}"
+
+
+LOCK_STEP_PACINGS = ["line", "mac"]
 
 
 # One round after reset with one or two best-effort frames ahead of every lossless frame,
@@ -712,9 +749,11 @@ AHEAD_CASE = {
 
 
 @pytest.mark.parametrize("mode", TWIN_MODES)
-def test_lossless_after_best_effort(bench, mode):
-    builder = lock_step_run(bench, TWIN_MODES[mode], [(0, AHEAD_CASE, 1)])
-    check_rounds(bench, builder, f"after_best_effort_{mode}")
+@pytest.mark.parametrize("pacing", LOCK_STEP_PACINGS)
+def test_lossless_after_best_effort(bench, pacing, mode):
+    builder = lock_step_run(bench, TWIN_MODES[mode], [(0, AHEAD_CASE, 1)], pacing)
+    check_rounds(bench, builder, lock_step_name(f"after_best_effort_{mode}", pacing),
+                 eligible=True)
     check_drop_dup(bench, builder)
     bench.finish()
 
@@ -726,10 +765,12 @@ SWEEP_CASE = {port: ([(200, 2 if port != 2 else 3)], dest)
                                  8: TWIN, 9: TWIN}.items()}
 
 
-def test_lossless_after_best_effort_sweep(bench):
+@pytest.mark.parametrize("pacing", LOCK_STEP_PACINGS)
+def test_lossless_after_best_effort_sweep(bench, pacing):
     rounds = [(wait, SWEEP_CASE, 1) for wait in range(len(COLLISION_OFFSETS))]
-    builder = lock_step_run(bench, rm.MODE_HSR, rounds)
-    check_rounds(bench, builder, "after_best_effort_sweep")
+    builder = lock_step_run(bench, rm.MODE_HSR, rounds, pacing)
+    check_rounds(bench, builder, lock_step_name("after_best_effort_sweep", pacing),
+                 eligible=True)
     check_drop_dup(bench, builder)
     bench.finish()
 
@@ -748,12 +789,15 @@ def collision_case(source):
 
 
 @pytest.mark.parametrize("mode,first_bank", [("prp", 1), ("hsr", 0)])
-def test_idle_port_pick_collision_twin(bench, mode, first_bank):
+@pytest.mark.parametrize("pacing", LOCK_STEP_PACINGS)
+def test_idle_port_pick_collision_twin(bench, pacing, mode, first_bank):
     rounds = [(COLLISION_START + offset, collision_case(5), (first_bank + number) % 2)
               for number, offset in enumerate(COLLISION_OFFSETS)]
-    builder = lock_step_run(bench, TWIN_MODES[mode], rounds, busy=tuple(range(2, rm.NUM_PORTS)),
-                            idle=(0, 1))
-    check_rounds(bench, builder, f"pick_collision_twin_{mode}_bank{first_bank}")
+    builder = lock_step_run(bench, TWIN_MODES[mode], rounds, pacing,
+                            busy=tuple(range(2, rm.NUM_PORTS)), idle=(0, 1))
+    check_rounds(bench, builder,
+                 lock_step_name(f"pick_collision_twin_{mode}_bank{first_bank}", pacing),
+                 eligible=True)
     check_drop_dup(bench, builder)
     bench.finish()
 

@@ -8,7 +8,7 @@ import pytest
 import frames
 import kf_regmap as rm
 import kftm_sim as sim
-from conftest import Miss
+from conftest import PACINGS, Miss
 
 CTRL = rm.RX_EN | rm.TX_EN | rm.TRUST
 CYCLE_NS = 12.5
@@ -494,6 +494,7 @@ def line_cycles(size):
 
 
 BUSY_LINE_LIMIT = LATENCY_LIMIT + line_cycles(MAX_EGRESS_BYTES)
+ELIGIBLE_LIMIT = 31
 COLLISION_SIZE = 65
 COLLISION_PERIOD = line_cycles(COLLISION_SIZE)
 COLLISION_BUSY = range(2, rm.NUM_PORTS)
@@ -515,6 +516,16 @@ def collision_destinations(source):
         if all(port != target for port, target in zip(others, turned)):
             return {source: 1, **dict(zip(others, turned))}
     raise AssertionError(f"no destinations for source {source}")
+
+
+def pick_window(rx):
+    """A cycle no later than the one in which a port can first take its next frame while a
+    1 Gb/s egress MAC takes rx, which is the cycle after the beat that leaves 8 bytes or
+    fewer. The beats after that one pass at the line, 2.56 cycles each, so that beat comes
+    at most their line time before the last."""
+    size = len(rx.data)
+    after = -(-size // 4) - -(-(size - 8) // 4)
+    return rx.last - -(-after * 64 // 25) + 1
 
 
 def first_cell_banks(bench):
@@ -547,16 +558,17 @@ def steer_banks(bench, feeders, first_bank, tag):
             bench.tx(port, data, 1 << (2 if port == 0 else 0))
 
 
-def pick_collision(bench, source, first_bank=None):
+def pick_collision(bench, source, first_bank=None, pacing="line"):
     # Ten 65-byte GOOSE frames end in one cycle, the one from source to idle port 1. Ports 2
     # to 9 drain a best-effort backlog of 65-byte frames at the line, started in one cycle,
     # so they pick their next frames together. Each round moves the GOOSE frames by one
     # cycle against those picks. With first_bank set, frames sent ahead of the rounds put
-    # the first cells of all ten GOOSE frames of a round in one bank.
+    # the first cells of all ten GOOSE frames of a round in one bank. The pacing sets only
+    # the ingress MACs.
     destinations = collision_destinations(source)
     feeders = {port: (port + 1) % rm.NUM_PORTS for port in COLLISION_BUSY}
     rounds = []
-    bench.pace_all("line")
+    bench.pace_all(PACINGS[pacing][0])
     if first_bank is not None:
         steer_banks(bench, feeders, first_bank, 0x6C0 + source)
         bench.sync()
@@ -589,6 +601,7 @@ def pick_collision(bench, source, first_bank=None):
         bench.drain(100)
     bench.settle()
     bench.run()
+    bench.check_pacing(pacing)
 
     log = bench.log
     out = defaultdict(list)
@@ -597,6 +610,7 @@ def pick_collision(bench, source, first_bank=None):
             out[rx.port].append(rx)
     departure = {rx.data: rx for port in out for rx in out[port]}
     worst = {"idle": (-1, None), "port0": (-1, None), "busy": (-1, None)}
+    not_eligible = -1
 
     # The bank rule holds only if every frame took all its cells
     dropped = {(port, name): count for port in range(rm.NUM_PORTS)
@@ -655,34 +669,55 @@ def pick_collision(bench, source, first_bank=None):
                 bench.problems.append(Miss("latency", f"offset {offset}: GOOSE {sender}->{port} "
                                            f"left {latency} cycles after its last byte in, "
                                            f"limit {limit}"))
+
+            # The GOOSE frame is eligible by end + 31, so a busy port whose pick window opens
+            # later must take it next
+            if kind == "busy":
+                sent = sorted((rx for rx in out[port] if rx.first < departure[data].first),
+                              key=lambda rx: rx.first)
+                for ahead, following in zip(sent, sent[1:]):
+                    if pick_window(ahead) > end + ELIGIBLE_LIMIT:
+                        not_eligible = max(not_eligible, pick_window(ahead) - end)
+                        bench.problems.append(Miss(
+                            "latency", f"offset {offset}: GOOSE {sender}->{port} in at {end}, "
+                            f"a best-effort frame taken from cycle {pick_window(ahead)} "
+                            f"left ahead of it at {following.first}, so it was not eligible "
+                            f"{ELIGIBLE_LIMIT} cycles after its last byte in"))
+                        break
     goose = {data for _, _, lossless in rounds for data in lossless}
     if any(rx.data not in goose for rx in out[1]):
         bench.problems.append("port 1 sent frames other than the GOOSE frames")
 
     name = "pick_collision" if first_bank is None else f"pick_collision_one_bank{first_bank}"
+    if pacing != "line":
+        name += f"_{pacing}"
     for kind, (latency, offset) in worst.items():
         figure(f"target4_{name}_src{source}_{kind}_max", latency, "cycles")
         figure(f"target4_{name}_src{source}_{kind}_max_offset", offset, "cycles")
+    figure(f"target4_{name}_src{source}_busy_not_eligible_max", not_eligible, "cycles")
     figure(f"target4_{name}_src{source}_banks_used", sorted(used), "banks")
     bench.finish()
 
 
 COLLISION_SOURCES = [port for port in range(rm.NUM_PORTS) if port != 1]
+COLLISION_PACINGS = ["line", "mac"]
 
 
 # The order in which the pipeline takes frames ending in one cycle is free, so every source
 # takes its turn as the sender of the frame to port 1.
 @pytest.mark.parametrize("source", COLLISION_SOURCES)
-def test_idle_port_pick_collision(bench, source):
+@pytest.mark.parametrize("pacing", COLLISION_PACINGS)
+def test_idle_port_pick_collision(bench, pacing, source):
     # The first cells of the ten GOOSE frames of a round split over both banks
-    pick_collision(bench, source)
+    pick_collision(bench, source, pacing=pacing)
 
 
 # The bank of the first round is the parameter, so every offset meets both banks
 @pytest.mark.parametrize("source", COLLISION_SOURCES)
 @pytest.mark.parametrize("first_bank", [0, 1])
-def test_idle_port_pick_collision_one_bank(bench, source, first_bank):
-    pick_collision(bench, source, first_bank)
+@pytest.mark.parametrize("pacing", COLLISION_PACINGS)
+def test_idle_port_pick_collision_one_bank(bench, pacing, source, first_bank):
+    pick_collision(bench, source, first_bank, pacing)
 
 
 # Each chunk sweeps the GOOSE arrival over part of the window, in steps of three cycles
