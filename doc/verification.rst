@@ -134,7 +134,11 @@ Test plan
        banks and with all ten in one bank. For the second, single-cell frames
        sent before the rounds set each port's bank by the alternation rule,
        and the test works out every first cell's bank from the cells each
-       port has taken
+       port has taken. Both run with ``line`` and with ``mac`` ingress
+       pacing. A lossless frame to a busy port must also leave ahead of any
+       frame that its port took in a pick window opening more than 31 cycles
+       after the lossless frame's last byte in, which is how the tests see the
+       specification's eligibility bound at the ports
    * - ``test_pfc.py``
      - target 2 with the pause loop closed: sustained 9-to-1 oversubscription
        with pausing partners and an egress port that starts no paused frame
@@ -180,7 +184,9 @@ Test plan
        frames are in flight. Each copy is measured from its last byte in to
        its first byte out and counted idle when no other frame of its port
        overlaps that span. Directed rounds add best-effort frames ahead of the
-       one-bank collision with two copies among the ten, and a lossless frame
+       one-bank collision with two copies among the ten, run it and the
+       collision itself with ``line`` and ``mac`` ingress pacing and the pick
+       window check of ``test_targets.py``, and add a lossless frame
        on a busy port while eight idle full-rate ports read long lossless
        frames
    * - ``test_idle_ports.py``

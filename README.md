@@ -123,10 +123,10 @@ column is the requirement.
 | GOOSE frame to idle port 7 behind frames of its port that wait for own post credits: seven edge ports send 9, 12 or 30 rounds of 60-byte frames to the interlinks at the full stream rate in HSR mode | 40 cycles | 21 cycles to port 7 alone and 28 to port 7 and the ring after 9 and 12 rounds. Not met after 30 rounds: 46 and 56 cycles | `make test` (`test_lossless_behind_post_wait`) |
 | Lossless frame to idle port 7 from an edge port whose frames wait for own post credits, seven other edge ports sending 12 rounds to the interlinks at the full stream rate: behind a parked best-effort frame of its class (class 4 made lossless in between), or an SV frame behind a parked GOOSE frame for the ring while GOOSE frames of the other seven ports wait for credits too | 40 cycles | in order behind the parked frame of its class, 7 cycles after that frame left port 7; SV frame 39 cycles | `make test` (`test_lossless_meets_parked_frame`) |
 | Lossless frame to a busy port | one maximum-size frame | 376 cycles, limit 426 | `make test` (`test_busy_port_latency`) |
-| Lossless frame to an idle port, ten 65-byte lossless frames ending in one cycle while eight busy ports pick their next frames together | 40 cycles | first cells split over both banks: 32 to 34 cycles to idle port 1 over the nine sources, 33 to 35 to port 0. All ten first cells in one bank: 35 to 39 cycles to idle port 1, 35 to 39 to port 0, over both banks and the nine sources. With the ingress beats handed over once their bytes are in (byte-paced MAC), the one-bank cases reach 41 to 46 cycles (see Known issues) | `make test` (`test_idle_port_pick_collision`, `test_idle_port_pick_collision_one_bank`) |
+| Lossless frame to an idle port, ten 65-byte lossless frames ending in one cycle while eight busy ports pick their next frames together | 40 cycles | first cells split over both banks: 32 to 34 cycles to idle port 1 over the nine sources, 33 to 35 to port 0. All ten first cells in one bank: 35 to 39 cycles to idle port 1, 35 to 39 to port 0, over both banks and the nine sources. Every frame to a busy port is taken by the first pick window that opens more than 31 cycles after its last byte in. With byte-paced ingress (`mac`), split: 26 to 33 cycles to port 1, 33 to 35 to port 0. Not met with byte-paced ingress in one bank: 36 to 46 cycles to port 1 and 36 to 44 to port 0, over 40 in 12 of the 18 sets, and in all 18 a frame to a busy port not yet eligible 32 to 35 cycles after its last byte in, limit 31 (see Known issues) | `make test` (`test_idle_port_pick_collision`, `test_idle_port_pick_collision_one_bank`) |
 | Lossless frame to an idle port, every port idle: ten 65-byte GOOSE frames, one from each port to another, first and last beats in one cycle, random destinations, 200 rounds per set, with the ten first cells split over both banks, all in bank 0 or all in bank 1 | 40 cycles | At 1 Gb/s ingress and egress, with the ingress beats spread over the wire time or handed over once their bytes are in: 23 to 37 cycles split, 24 to 38 in bank 0 and in bank 1. At the full AXI rate both ways: 25 to 39 cycles split. Not met in one bank at the full AXI rate, up to 41 cycles in bank 0 (41 in 68 of 200 rounds) and in bank 1 (41 in 91 of 200 rounds) | `make test` (`test_ten_idle_ports`, `test_ten_idle_ports_one_bank`) |
 | Lossless frames on random rounds: up to ten ending in one cycle, all in one bank or spread, 60 to 1,522 bytes, multicast GOOSE, copies of redundant frames, best-effort load on every port, pause on best-effort priorities, off, PRP, HSR and both in turn, register writes in flight; 12 runs of 20 rounds | 40 cycles to an idle port, one maximum-size frame (1,038 cycles) to a busy port | 30 to 34 cycles to idle ports, 725 to 928 to busy ports, at most 18 cycles after the frame ahead | `make test` (`test_lossless_latency_random`) |
-| Ten 65-byte lossless frames ending in one cycle in one bank, two of them copies of one redundant GOOSE frame | 40 cycles | 36 to 37 cycles without frames ahead; 35 cycles with a best-effort frame ahead on every port, after reset and over a sweep of the pick period. With byte-paced ingress 41 to 42 cycles without frames ahead (see Known issues) | `make test` (`test_idle_port_pick_collision_twin`, `test_lossless_after_best_effort`, `test_lossless_after_best_effort_sweep`) |
+| Ten 65-byte lossless frames ending in one cycle in one bank, two of them copies of one redundant GOOSE frame | 40 cycles | 36 to 37 cycles without frames ahead; 35 cycles with a best-effort frame ahead on every port, after reset and over a sweep of the pick period. Frames to busy ports taken by the first pick window more than 31 cycles after their last byte in. With byte-paced ingress (`mac`) 34 to 35 cycles with frames ahead. Not met with byte-paced ingress without frames ahead: 42 cycles in PRP and in HSR, and a frame to a busy port not yet eligible 33 cycles after its last byte in, limit 31 (see Known issues) | `make test` (`test_idle_port_pick_collision_twin`, `test_lossless_after_best_effort`, `test_lossless_after_best_effort_sweep`) |
 | Lossless frame to a busy 1 Gb/s port while eight idle full-rate ports read 1,518-byte lossless frames | one maximum-size frame: 1,038 cycles | 842 cycles | `make test` (`test_busy_port_lossless_reads`) |
 | No gap inside a frame at a 1 Gb/s MAC (`tready` high, `tvalid` low) | none | none in the 366 top-level tests, each of which checks every 1 Gb/s egress MAC, among them `test_start_reads.py`, which aims nine word 0 reads of idle ports at the word 1 read of a frame on the wire | `make test` |
 | Lossless frame to a busy port that becomes eligible around the port's next pick, swept over the end of the frame in progress | one maximum-size frame: 1,038 cycles at 1 Gb/s, 424 at full AXI rate | 1,019 to 1,024 cycles at 1 Gb/s, 406 to 407 at full AXI rate | `make test` (`test_busy_port_pick_ahead`, `test_pick.py`) |
@@ -197,21 +197,34 @@ other problem it finds, or a pass, fails `make test`
   idle ports ahead of every other read cut these to 36 but let a 1 Gb/s MAC
   see `tvalid` low inside a frame (`test_start_reads.py`), so the design
   does not do it.
-- The testbench's default 1 Gb/s ingress MAC spreads a frame's beats over
-  its whole wire time, which leaves the design more cycles before the last
-  beat than a MAC that hands each beat over once its bytes are in. With the
-  byte-paced MAC in every target 4 test (a scratch copy of the tree running
-  the target 4 files of `make test` with the default pacing switched), 14
-  more tests miss target 4 on latency alone: the one-bank collisions
-  behind busy ports reach 41 to 46 cycles
-  (`test_idle_port_pick_collision_one_bank`, 12 of its 18 sets) and the
-  collisions with copies of a redundant frame 42
-  (`test_idle_port_pick_collision_twin`). No other problem showed. Only
-  `test_idle_ports.py` runs the byte-paced MAC in the suite, so these
-  misses are not in `dv/tests/known_failures.txt`.
+- Target 4 is missed in one bank with byte-paced ingress MACs (`mac`
+  pacing), which hand each beat over once its bytes are in. The default
+  `line` pacing spreads a frame's beats over its whole wire time, which
+  leaves the design more cycles before the last beat. When ten 65-byte
+  lossless frames end in one cycle with all ten first cells in one bank
+  while eight busy ports pick together, a frame leaves an idle port up to
+  46 cycles after its last byte in, over 40 in 12 of the 18 `mac` sets
+  (`test_targets.py::test_idle_port_pick_collision_one_bank[mac-...]`),
+  and 42 cycles with two copies of a redundant GOOSE frame among the ten
+  (`test_latency_random.py::test_idle_port_pick_collision_twin[mac-prp-1]`,
+  `[mac-hsr-0]`). In all 20 of these sets a lossless frame to a busy port
+  also leaves behind a best-effort frame that its port took in a pick
+  window opening 32 to 35 cycles after the lossless frame's last byte in,
+  so the frame was not yet eligible then, against the specification's 31.
+  With the first cells split over both banks, and with best-effort frames
+  ahead of the lossless ones, the `mac` sets meet both bounds. The other
+  target 4 tests run the `line` pacing alone. A scratch copy of the tree
+  that ran all target 4 files with the `mac` pacing showed no misses
+  beyond these collisions.
 - The eligibility bound of the specification (a lossless frame in its
-  queue at most 31 cycles after its last byte in) is derived from the
-  latency budget and is not observed at the ports. The tests check it only
+  queue at most 31 cycles after its last byte in) is not observed at the
+  ports directly. The collision tests of `test_targets.py` and the directed
+  rounds of `test_latency_random.py` see it at busy 1 Gb/s ports: a
+  lossless frame must leave ahead of any frame that its port took in a
+  pick window opening more than 31 cycles after its last byte in. The
+  window is bounded from the egress beats of the frame in progress, so a
+  late entry shows only where a busy port opens a window after the 31
+  cycles and before the entry. The other tests check the bound only
   through the 40-cycle bound at idle ports.
 - The frame continuity rule of the specification is not proven in every case
   at a frame start: an idle port whose edit strips a tag while nine other
