@@ -863,8 +863,9 @@ while eight busy ports take their next best-effort frames
        (metadata lossless, word 0 urgent, oldest first)
      - 2
      - 0 (one read serves the nine ports)
-     - up to 1 (busy ports read their lossless frames as lossless and the
-       rest as best effort, and only due reads are urgent)
+     - up to 9 (the word 0 reads of the eight busy ports, which turn due
+       within a few cycles of their take, and a write picked before the
+       read was seen)
      - up to about 5 (older urgent reads, see below)
    * - Word read, ready to data through the output flop
      - 3
@@ -890,9 +891,18 @@ the MAC.
 
 The final words of a 65-byte frame are words 1 and 2 of its cell, which lie
 in different banks. The twenty final words of the collision therefore lie
-ten in each bank, whichever bank the ten first cells came from, and the two
-lanes take them at about 1.5 a cycle. The write spread and the descriptor
-queue overlap, because each descriptor waits only for its own last word.
+ten in each bank, whichever bank the ten first cells came from, and each
+lane takes its ten in at most ten cycles. The write spread and the
+descriptor queue overlap, because each descriptor waits only for its own
+last word, so the frame taken last is enqueued at most 10 cycles later than
+alone. Its word 0 read then waits for the word 0 reads of busy ports that
+took shortly before it, which are due by then and older. That gives
+20 + 10 + 9 = 39 cycles. The collision tests measure up to 37 cycles with
+the first cells in both banks or all in one, with the ingress beats paced
+at 1 Gb/s or handed over once their bytes are in, and with two copies of a
+redundant frame among the ten (``test_idle_port_pick_collision``,
+``test_idle_port_pick_collision_one_bank``,
+``test_idle_port_pick_collision_twin``, ``make test``).
 
 With ten idle ports the writes and the takes add up instead of overlapping.
 Each lane writes round robin, and the word before the last of every frame
@@ -918,21 +928,17 @@ L = F + 16. Their start requests go out at F + 5 and their first cell
 requests at F + 6, and admission answers them one a cycle from L - 8 to
 L + 1. Every port writes word 0 as soon as its cell is in, but words 1 and
 2 are complete only at L and L + 1 on every port, so twenty words meet on
-the two lanes after the last beat, and each port gets one write every three
-cycles. In the runs we traced, the first frame had its last word ready at
-L + 8 and the last at L + 15, the descriptors were taken one a cycle from
-L + 10 to L + 19, and the frame taken last left at L + 39, 20 cycles after
-its take where the rows give 16, because its word 0 read waits for the
-urgent reads of the ports that took before it. What the bound relies on is
-that the first descriptor is taken by L + 11, which needs one port's last
-word ready by L + 9, and that the ten are then taken one a cycle. 64-byte
-frames leave 4 cycles earlier. A frame of 129 or 257 bytes asks for its last
-cell with its last beat, so its last word waits for that cell, and ten such
-frames ending together were not run. With all ten
-first cells in one bank the final words still lie ten in each bank, and the
-frame taken last leaves at most 37 cycles after its last byte in
-(``test_ten_idle_ports_one_bank[full-bank0]``, ``[full-bank1]``, ``make
-test``).
+the two lanes after the last beat, ten in each bank whichever bank the first
+cells came from, and each port gets one write every three cycles. The word 0
+read of the frame taken last waits for the urgent reads of the ports that
+took before it. What the bound relies on is that the first descriptor is
+taken by L + 11, which needs one port's last word ready by L + 9, and that
+the ten are then taken one a cycle. The tests measure up to 39 cycles with
+the first cells in both banks and up to 37 with all of them in one
+(``test_ten_idle_ports[full]``, ``test_ten_idle_ports_one_bank``,
+``make test``). A frame of 129 or 257 bytes asks for its last cell with its
+last beat, so its last word waits for that cell, and ten such frames ending
+together were not run.
 
 The measured figures of every case are in the README. The per-stage split
 under contention comes from traces of single runs and from a probe of the
@@ -1030,16 +1036,8 @@ which inside a frame at 1 Gb/s means it has waited 33 cycles, and at a frame
 start that word 0 or word 1 is still missing 18 cycles before the MAC needs
 it. Word 0 of a busy port turns due within a few cycles of its take, so when
 busy ports take shortly before an idle port and their word 0 reads still
-wait, up to eight of them are older urgent reads and go first. The collision
-column of the lossless latency budget allows one cycle in the row of the
-metadata and word 0 reads, which does not cover them, so for the collision we
-have only the measured figures. The idle port measures up to 38 cycles in the
-pick collisions with the first cells in both banks
-(``test_idle_port_pick_collision``), with all of them in one bank
-(``test_idle_port_pick_collision_one_bank``) and with a best-effort frame
-ahead on every port (``test_lossless_after_best_effort``), and up to 40, with
-no cycle to spare, with copies of a redundant frame in bank 1
-(``test_idle_port_pick_collision_twin``).
+wait, up to eight of them are older urgent reads and go first. The
+collision column of the lossless latency budget counts them.
 
 *Target 4, busy port.* A lossless frame taken by a busy port reads as
 lossless, so full-rate MACs reading lossless frames on idle ports no longer
