@@ -483,9 +483,10 @@ the burst and L is the cycle of the last beat in.
        urgent, so the last word is ready at L + 21, and the rows summed to
        about 35 against the measured 40.
      - medium
-     - The row gives up to 17 for one bank and the note works the case
-       through to 40 cycles. The buffers keep their size, so the one-bank
-       collision still meets the bound with no cycle to spare.
+     - The words of a cell now alternate banks, so the final words of the
+       collision lie ten in each bank whichever bank the first cells came
+       from, and the row gives up to 10. The note works the case through
+       to 39 cycles, and the one-bank collision measures up to 36.
      - ``test_idle_port_pick_collision_one_bank``
    * - The fill condition did not say whether a drain of the other bank
        uses its lane, so a drain and a fill seemed to claim one lane.
@@ -629,12 +630,12 @@ first beat.
        to the older read's word (up to ten cycles more than its own bound).
        With four such reads a 1 Gb/s MAC sees a gap at a frame start.
      - high
-     - None yet. The wait must count in the urgent read bound and the due
-       levels, or a held read must not close its bank to younger urgent
-       reads. The directed case shows no gap, but target 4 is missed at the
-       idle ports.
-     - ``test_read_review.py::test_held_word_one_bank`` (known failure, up
-       to 52 cycles against 40)
+     - The wait counts in the urgent read bound (the drains of its bank up
+       to its word). The words of a cell now alternate banks, so the final
+       words of frames that end together split over both banks and fewer
+       of them are held. The directed case shows no gap and meets target 4.
+     - ``test_read_review.py::test_held_word_one_bank`` (32 cycles to the
+       idle port, no gap)
    * - Every read of a lossless frame now keeps its bank while it waits. When
        eight or nine busy ports take lossless frames in one cycle with their
        head cells in one bank, that bank is kept for 24 to 36 cycles. Writes
@@ -650,18 +651,20 @@ first beat.
        never urgent, so B does not start and a lossless frame behind it
        waits far past one maximum-size frame.
      - medium
-     - None yet. Word 0 of a frame taken ahead of a waiting lossless frame
-       could be read as lossless or urgent.
+     - Word 0 of every frame gets a due time from the 1 Gb/s line model,
+       continued past the frame ahead and its gap, and turns urgent 18
+       cycles before the MAC would take its first beat.
      - ``test_read_review.py::test_starved_best_effort_line`` and
-       ``test_starved_best_effort_full`` (known failures, 3,480 and 2,879
-       cycles against 1,038)
+       ``test_starved_best_effort_full`` (348 and 310 cycles against
+       1,038)
    * - The lossless latency budget counts neither older urgent reads at the
        idle port's word 0 nor urgent word 1 reads of busy ports in the
        one-bank collision, which has no cycle to spare.
      - medium
-     - None yet in the budget. The collision behind best-effort frames
-       takes up to 35 cycles over a sweep of the pick period, since a bank
-       kept for a best-effort read now always takes that read.
+     - The budget counts the older urgent reads, among them the due word 0
+       reads of busy ports, and the final words split over both banks. The
+       collisions measure up to 37 cycles, and the collision behind
+       best-effort frames up to 38 over a sweep of the pick period.
      - ``test_targets.py::test_idle_port_pick_collision_one_bank``,
        ``test_latency_random.py::test_lossless_after_best_effort_sweep``
    * - Two reads in a row of one frame, both held and both behind older
@@ -709,12 +712,12 @@ cases below. The first change was taken out again because of its fault.
      - The class is decided with the beat that completes the EtherType, a
        lossless frame asks for its first cell with its start request, a word
        goes straight into the write request register when none waits, and
-       the descriptor is registered with the last word's ready. With the ten
-       first cells in one bank the frame taken last still leaves 41 cycles
-       after its last byte in.
+       the descriptor is registered with the last word's ready. The words of
+       a cell alternate banks, so with the ten first cells in one bank the
+       final words still split over both.
      - ``test_idle_ports.py::test_ten_idle_ports`` (line, mac and full
-       pacing), ``test_ten_idle_ports_one_bank`` (known failures at the full
-       AXI rate)
+       pacing, up to 39 cycles), ``test_ten_idle_ports_one_bank`` (up to
+       37)
    * - Word 0 reads of idle ports served ahead of every waiting read (start
        reads). Nine start reads pass the word 1 read of a frame whose first
        beat is out on 1 Gb/s port 7, which strips its VLAN and HSR tags, and
