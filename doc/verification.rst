@@ -279,7 +279,9 @@ Test plan
        frames of paused and free classes queued on all three
    * - ``test_ingress_hold.py``
      - ``PORT_CTRL`` writes landing while a first beat waits in the ingress
-       hold register under write contention
+       hold register, with ``RX_EN`` set or clear before the write, under
+       write contention from all ten ports at the full AXI rate in bursts
+       short enough that no frame is dropped
    * - ``tb_buf``
      - allocation, chains, multicast release in adjacent cycles, free engine,
        lossless reads first and oldest first in every read arbiter, one read
