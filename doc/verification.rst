@@ -83,9 +83,9 @@ brought up to date. A line that does not have the three fields, or names an
 unknown kind, stops the collection.
 
 We checked the limit on a copy of the tree in which one line of
-``kftm_sim.py`` drops the 21st egress frame of the log. All seven listed tests
-failed there, each reporting the missing frame, while on the tree itself they
-fail with their named miss alone.
+``kftm_sim.py`` drops the 21st egress frame of the log, when seven tests were
+listed. All seven failed there, each reporting the missing frame, while on the
+tree itself they failed with their named miss alone.
 
 Test plan
 ---------

@@ -114,23 +114,26 @@ column is the requirement.
 |---|---|---|---|
 | Line rate, ten ports, every size 64 to 1,522 bytes with FCS, all ports started in one cycle | no loss | 29,180 frames, 0 lost, no ingress stall, 1.0000 Gb/s per port, with the 8-byte pick window | `make test` (`test_line_rate_sweep`) |
 | One egress oversubscribed 9-to-1 by best effort, lossless bursts up to the budget | no lossless drop | 0 of 76 lossless frames lost (66-cell bursts from three pausing edge ports against `HEAD_PAIR` 68, 30 cells from a ring port against its guaranteed pool of 32), with `SHARED_SIZE` at 704 and at 120, pause asserted and released | `make test` (`test_oversubscribed_lossless_bursts`) |
-| Target 2 with the pause loop closed: nine sources 9-to-1 onto one egress port at line rate, GOOSE and SV from four pausing edge ports, 32-cell bursts per class from the interlinks, PFC partners reacting after 2,749 cycles, an egress partner pausing priorities 0, 5 and 6 | no lossless drop | 21,892 frames, 0 of 6,592 lossless frames lost, pause asserted and released on all eight pairs (34 to 37 times per class 5 pair, 110 to 124 per class 6 pair), at most 46 cells per pair arriving in one pause episode against `HEAD_PAIR` 68. In 356 egress pause spans, 22 frames of a paused class started after the pause rose, each taken before the rise with no other frame ahead of it | `make test` (`test_sustained_oversubscription`) |
+| Target 2 with the pause loop closed: nine sources 9-to-1 onto one egress port at line rate, GOOSE and SV from four pausing edge ports, 32-cell bursts per class from the interlinks, PFC partners reacting after 2,749 cycles, an egress partner pausing priorities 0, 5 and 6 | no lossless drop | 21,892 frames, 0 of 6,592 lossless frames lost, pause asserted and released on all eight pairs (34 to 37 times per class 5 pair, 112 to 120 per class 6 pair), at most 48 cells per pair arriving in one pause episode against `HEAD_PAIR` 68. In 355 egress pause spans, 21 frames of a paused class started after the pause rose, each taken before the rise with no other frame ahead of it | `make test` (`test_sustained_oversubscription`) |
 | The same load with partners reacting after 8,247 cycles, three response delays | lossless drops, counted | 44 class 5 frames dropped, each counted in `DROP_CLASS` and `DROP_ADMIT` | `make test` (`test_late_partner_drops_lossless`) |
 | Lossless multicast to three ports under the same load, one destination paused for 60,000 cycles | no lossless drop | 774 copies, 0 lost, the 3 frames held for the paused port sent after the release, no copy started there that was not picked before the pause | `make test` (`test_multicast_one_partner_pauses`) |
 | Headroom per pair, sixteen pairs at once, with partners that stop 2,749 cycles after the request rises and send the densest pattern of the 4,358 byte times counted from the cell that enters XOFF (28 frames of 129 bytes, then a maximum-size frame) | no lossless drop at `HEAD_PAIR` 68 and `HEAD_SIZE` 1,088, request within 40 cycles of that cell | 68 cells per pair arrive after XOFF: no drop at 68 (1,088 cells held), 16 frames dropped at 67. Maximum-size frames only: 36 cells, no drop. The request rises 12 to 21 cycles after the first beat of the cell that enters XOFF | `make test` (`test_headroom_limit`) |
 | Line rate with every quantum at `QUANTUM_MIN` (1,024 bytes), ten ports, 64- and 1,518-byte frames over six best-effort classes, egress ports taking in step or freely, and 1,533-byte frames of one class | no loss | 1.0000 Gb/s on every egress port in all four runs, no ingress stall; 390 frames per run checked against a 1 Gb/s MAC's first-beat deadline, none late, 100 to 160 of them after a take that needed two round-robin passes | `make test` (`test_quantum.py`) |
 | Duplicate discard with the table 75% occupied | no duplicate, no false discard | 3,072 live entries, 3,000 second copies: 0 duplicates, 0 false discards, 0 stash overflows | `make test` (`tb_ddt`, `test_occupancy`) |
 | Lossless frame to an idle port, last byte in to first byte out | 40 cycles | 21 to 25 cycles; 22 in the plan's worst case (redundant GOOSE to nine ports meeting nine best-effort frame ends) | `make test` (`test_idle_port_latency`, `test_worst_case_latency`) |
-| GOOSE frame to idle port 7 behind frames of its port that wait for own post credits: seven edge ports send 9, 12 or 30 rounds of 60-byte frames to the interlinks at the full stream rate in HSR mode | 40 cycles | 21 cycles to port 7 alone and 28 to port 7 and the ring after 9 and 12 rounds. Not met after 30 rounds: 46 and 56 cycles | `make test` (`test_lossless_behind_post_wait`) |
+| GOOSE frame to idle port 7 behind frames of its port that wait for own post credits: seven edge ports send 9, 12 or 30 rounds of 60-byte frames to the interlinks at the full stream rate in HSR mode | 40 cycles | 21 cycles to port 7 alone, 27 and 28 to port 7 and the ring after 9 and 12 rounds. Not met after 30 rounds: 46 and 56 cycles | `make test` (`test_lossless_behind_post_wait`) |
 | Lossless frame to idle port 7 from an edge port whose frames wait for own post credits, seven other edge ports sending 12 rounds to the interlinks at the full stream rate: behind a parked best-effort frame of its class (class 4 made lossless in between), or an SV frame behind a parked GOOSE frame for the ring while GOOSE frames of the other seven ports wait for credits too | 40 cycles | in order behind the parked frame of its class, 7 cycles after that frame left port 7; SV frame 39 cycles | `make test` (`test_lossless_meets_parked_frame`) |
 | Lossless frame to a busy port | one maximum-size frame | 376 cycles, limit 426 | `make test` (`test_busy_port_latency`) |
-| Lossless frame to an idle port, ten 65-byte lossless frames ending in one cycle while eight busy ports pick their next frames together | 40 cycles | first cells split over both banks: 32 to 34 cycles to idle port 1 over the nine sources, 33 to 35 to port 0. All ten first cells in one bank: 35 to 39 cycles to idle port 1, 35 to 39 to port 0, over both banks and the nine sources. Every frame to a busy port is taken by the first pick window that opens more than 31 cycles after its last byte in. With byte-paced ingress (`mac`), split: 26 to 33 cycles to port 1, 33 to 35 to port 0. Not met with byte-paced ingress in one bank: 36 to 46 cycles to port 1 and 36 to 44 to port 0, over 40 in 12 of the 18 sets, and in all 18 a frame to a busy port not yet eligible 32 to 35 cycles after its last byte in, limit 31 (see Known issues) | `make test` (`test_idle_port_pick_collision`, `test_idle_port_pick_collision_one_bank`) |
-| Lossless frame to an idle port, every port idle: ten 65-byte GOOSE frames, one from each port to another, first and last beats in one cycle, random destinations, 200 rounds per set, with the ten first cells split over both banks, all in bank 0 or all in bank 1 | 40 cycles | At 1 Gb/s ingress and egress, with the ingress beats spread over the wire time or handed over once their bytes are in: 23 to 37 cycles split, 24 to 38 in bank 0 and in bank 1. At the full AXI rate both ways: 25 to 39 cycles split. Not met in one bank at the full AXI rate, up to 41 cycles in bank 0 (41 in 68 of 200 rounds) and in bank 1 (41 in 91 of 200 rounds) | `make test` (`test_ten_idle_ports`, `test_ten_idle_ports_one_bank`) |
-| Lossless frames on random rounds: up to ten ending in one cycle, all in one bank or spread, 60 to 1,522 bytes, multicast GOOSE, copies of redundant frames, best-effort load on every port, pause on best-effort priorities, off, PRP, HSR and both in turn, register writes in flight; 12 runs of 20 rounds | 40 cycles to an idle port, one maximum-size frame (1,038 cycles) to a busy port | 30 to 34 cycles to idle ports, 725 to 928 to busy ports, at most 18 cycles after the frame ahead | `make test` (`test_lossless_latency_random`) |
-| Lossless frames to idle ports during and right after full-rate bursts on all ten ports, in and out: 65-byte GOOSE frames inside, at the end of or behind each port's burst of 64- to 256-byte frames, 80 rounds a run, the load counted from the beats logged at the ports | 40 cycles while the ports ask for at most two words a cycle over any 64 cycles | Short bursts (3 runs, worst 64-cycle window 1.16 to 1.21 words a cycle): 23 to 27 cycles. Longer bursts (worst window 1.88 to 1.93 words a cycle): 23 to 34 cycles in 4 of 6 runs, 44 and 50 cycles in the other two (see Known issues) | `make test` (`test_load_span.py::test_full_rate_bursts`) |
-| Ten 65-byte lossless frames ending in one cycle in one bank, two of them copies of one redundant GOOSE frame | 40 cycles | 36 to 37 cycles without frames ahead; 35 cycles with a best-effort frame ahead on every port, after reset and over a sweep of the pick period. Frames to busy ports taken by the first pick window more than 31 cycles after their last byte in. With byte-paced ingress (`mac`) 34 to 35 cycles with frames ahead. Not met with byte-paced ingress without frames ahead: 42 cycles in PRP and in HSR, and a frame to a busy port not yet eligible 33 cycles after its last byte in, limit 31 (see Known issues) | `make test` (`test_idle_port_pick_collision_twin`, `test_lossless_after_best_effort`, `test_lossless_after_best_effort_sweep`) |
-| Lossless frame to a busy 1 Gb/s port while eight idle full-rate ports read 1,518-byte lossless frames | one maximum-size frame: 1,038 cycles | 842 cycles | `make test` (`test_busy_port_lossless_reads`) |
-| No gap inside a frame at a 1 Gb/s MAC (`tready` high, `tvalid` low) | none | none in the 366 top-level tests, each of which checks every 1 Gb/s egress MAC, among them `test_start_reads.py`, which aims nine word 0 reads of idle ports at the word 1 read of a frame on the wire | `make test` |
+| Lossless frame to an idle port, ten 65-byte lossless frames ending in one cycle while eight busy ports pick their next frames together | 40 cycles | first cells split over both banks: 33 to 36 cycles to idle port 1 over the nine sources, 32 to 34 to port 0. All ten first cells in one bank: 32 to 36 cycles to idle port 1, 34 to 35 to port 0, over both banks and the nine sources. With byte-paced ingress (`mac`), split: 28 to 37 cycles to port 1, 28 to 37 to port 0. In one bank: 32 to 36 cycles to port 1, 32 to 36 to port 0. In all 54 sets every frame to a busy port is taken by the first pick window that opens more than 31 cycles after its last byte in | `make test` (`test_idle_port_pick_collision`, `test_idle_port_pick_collision_one_bank`) |
+| Lossless frame to an idle port, every port idle: ten 65-byte GOOSE frames, one from each port to another, first and last beats in one cycle, random destinations, 200 rounds per set, with the ten first cells split over both banks, all in bank 0 or all in bank 1 | 40 cycles | At 1 Gb/s ingress and egress, with the ingress beats spread over the wire time or handed over once their bytes are in: 23 to 37 cycles split, 21 to 35 in bank 0 and in bank 1. At the full AXI rate both ways: 25 to 39 cycles split, 23 to 37 in bank 0 and in bank 1 | `make test` (`test_ten_idle_ports`, `test_ten_idle_ports_one_bank`) |
+| Ten single-cell GOOSE frames ending in one cycle, to idle ports 0 and 1 and to eight busy ports, every first cell in the bank where the busy ports start their next frames | 40 cycles to an idle port, one maximum-size frame (1,038 cycles) to a busy port | 32 cycles to the idle ports, 139 to the busy ports, no gap at a 1 Gb/s MAC | `make test` (`test_read_review.py::test_held_word_one_bank`) |
+| Lossless frames on random rounds: up to ten ending in one cycle, all in one bank or spread, 60 to 1,522 bytes, multicast GOOSE, copies of redundant frames, best-effort load on every port, pause on best-effort priorities, off, PRP, HSR and both in turn, register writes in flight; 12 runs of 20 rounds | 40 cycles to an idle port, one maximum-size frame (1,038 cycles) to a busy port | 30 to 35 cycles to idle ports, 725 to 928 to busy ports, at most 18 cycles after the frame ahead | `make test` (`test_lossless_latency_random`) |
+| Lossless frames to idle ports during and right after full-rate bursts on all ten ports, in and out: 65-byte GOOSE frames inside, at the end of or behind each port's burst of 64- to 256-byte frames, 80 rounds a run, the load counted from the beats logged at the ports | 40 cycles while the ports ask for at most two words a cycle over any 64 cycles | Short bursts (3 runs, worst 64-cycle window 1.18 to 1.19 words a cycle): 23 to 30 cycles. Longer bursts (6 runs, worst window 1.91 to 1.94 words a cycle): 23 to 34 cycles | `make test` (`test_load_span.py::test_full_rate_bursts`) |
+| Lossless frames to idle ports under full-rate streams: seven ports send best-effort frames to each other at the full rate both ways, and 65-byte GOOSE frames go to the three idle ports, from those ports or from inside a busy port's stream, 80 rounds a run, the load counted as above | 40 cycles while the ports ask for at most two words a cycle over any 64 cycles | 4 runs, worst window 1.998 words a cycle: 23 to 27 cycles, from idle and from busy sources alike | `make test` (`test_load_span.py::test_full_rate_background`) |
+| Ten 65-byte lossless frames ending in one cycle in one bank, two of them copies of one redundant GOOSE frame | 40 cycles | 33 cycles without frames ahead, in PRP and in HSR, with `line` and with byte-paced (`mac`) ingress. With a best-effort frame ahead on every port: 30 to 31 cycles after reset and 38 over a sweep of the pick period with `line` pacing, 28 and 38 with `mac`. In every set, frames to busy ports are taken by the first pick window more than 31 cycles after their last byte in | `make test` (`test_idle_port_pick_collision_twin`, `test_lossless_after_best_effort`, `test_lossless_after_best_effort_sweep`) |
+| Lossless frame to a busy 1 Gb/s port while eight idle full-rate ports read 1,518-byte lossless frames | one maximum-size frame: 1,038 cycles | 841 cycles | `make test` (`test_busy_port_lossless_reads`) |
+| Lossless frame to a busy port behind a best-effort frame that the port took in its pick window while nine full-rate ports read queued lossless frames, at a 1 Gb/s MAC and at a full-rate MAC | one maximum-size frame: 1,038 cycles | 348 cycles at 1 Gb/s, 310 at the full rate | `make test` (`test_starved_best_effort_line`, `test_starved_best_effort_full`) |
+| No gap inside a frame at a 1 Gb/s MAC (`tready` high, `tvalid` low) | none | none in the 411 top-level tests, each of which checks every 1 Gb/s egress MAC, among them `test_start_reads.py`, which aims nine word 0 reads of idle ports at the word 1 read of a frame on the wire | `make test` |
 | Lossless frame to a busy port that becomes eligible around the port's next pick, swept over the end of the frame in progress | one maximum-size frame: 1,038 cycles at 1 Gb/s, 424 at full AXI rate | 1,019 to 1,024 cycles at 1 Gb/s, 406 to 407 at full AXI rate | `make test` (`test_busy_port_pick_ahead`, `test_pick.py`) |
 | RTL line and branch coverage, top-level tests | 90% | 99.3% of lines, 99.3% of branches, 34 of 34 cover points of the test plan reached | `make coverage` |
 | Proofs at reduced sizes | pass | 12 of 12 tasks: scheduler wait bound and free list unbounded, buffer cells and counts bounded at depth 13 to 19, duplicate discard exactly-once bounded at depth 20 | `make formal` |
@@ -185,39 +188,13 @@ other problem it finds, or a pass, fails `make test`
 - Hold is negative (-0.942 ns at the slow corner) at the inputs of the SRAM
   macros in the full-size synthesis, before there is a clock tree.
   `make synth` reports it and leaves it to the layout flow's hold repair.
-- Target 4 is missed at the full AXI rate when ten untagged 65-byte lossless
-  frames start in one cycle, one per port to ten idle ports, with all ten
-  first cells in one bank. The frame taken last leaves up to 41 cycles after
-  its last byte in, in 68 of 200 rounds with the first cells in bank 0 and
-  in 91 of 200 in bank 1 (`test_idle_ports.py::
-  test_ten_idle_ports_one_bank[full-bank0]`, `[full-bank1]`). The ten
-  descriptors are taken one a cycle only after the lanes have written every
-  port's word before the last, and the word 0 read of the frame taken last
-  waits for the urgent reads of the ports that took before it. With the
-  first cells split over both banks it leaves up to 39 cycles after
-  (`test_ten_idle_ports[full]`), and at 1 Gb/s up to 38. Serving word 0 of
-  idle ports ahead of every other read cut these to 36 but let a 1 Gb/s MAC
-  see `tvalid` low inside a frame (`test_start_reads.py`), so the design
-  does not do it.
-- Target 4 is missed in one bank with byte-paced ingress MACs (`mac`
-  pacing), which hand each beat over once its bytes are in. The default
-  `line` pacing spreads a frame's beats over its whole wire time, which
-  leaves the design more cycles before the last beat. When ten 65-byte
-  lossless frames end in one cycle with all ten first cells in one bank
-  while eight busy ports pick together, a frame leaves an idle port up to
-  46 cycles after its last byte in, over 40 in 12 of the 18 `mac` sets
-  (`test_targets.py::test_idle_port_pick_collision_one_bank[mac-...]`),
-  and 42 cycles with two copies of a redundant GOOSE frame among the ten
-  (`test_latency_random.py::test_idle_port_pick_collision_twin[mac-prp-1]`,
-  `[mac-hsr-0]`). In all 20 of these sets a lossless frame to a busy port
-  also leaves behind a best-effort frame that its port took in a pick
-  window opening 32 to 35 cycles after the lossless frame's last byte in,
-  so the frame was not yet eligible then, against the specification's 31.
-  With the first cells split over both banks, and with best-effort frames
-  ahead of the lossless ones, the `mac` sets meet both bounds. The other
-  target 4 tests run the `line` pacing alone. A scratch copy of the tree
-  that ran all target 4 files with the `mac` pacing showed no misses
-  beyond these collisions.
+- Most target 4 tests run the default `line` pacing alone, which spreads a
+  frame's beats over its whole wire time. A byte-paced ingress MAC (`mac`
+  pacing) hands each beat over once its bytes are in, which leaves the design
+  fewer cycles before the last beat. The collision tests of `test_targets.py`,
+  the directed rounds of `test_latency_random.py` and `test_idle_ports.py` run
+  with both. The other target 4 tests have not been run with `mac` pacing on
+  this tree.
 - The eligibility bound of the specification (a lossless frame in its
   queue at most 31 cycles after its last byte in) is not observed at the
   ports directly. The collision tests of `test_targets.py` and the directed
@@ -234,33 +211,9 @@ other problem it finds, or a pass, fails `make test`
   holding buffer. Inside a frame, two held reads in a row of one frame, each
   behind nine urgent reads, are not ruled out either. No test has shown a gap
   (Read priority budget in the microarchitecture note).
-- Target 4 is missed on busy ports when full-rate readers hold the read
-  path. A best-effort frame that a busy port took in its pick window reads
-  word 0 as best effort, which is never urgent, so while nine full-rate
-  ports read queued lossless frames (1.125 words a cycle) it does not start,
-  and a GOOSE frame behind it waits 3,483 cycles at a 1 Gb/s MAC and 2,882
-  at a full-rate MAC, against 1,038 (`test_read_review.py::
-  test_starved_best_effort_line`, `test_starved_best_effort_full`).
-- Target 4 is missed at idle ports when ten single-cell GOOSE frames end in
-  one cycle in the bank where eight busy ports start their next frames:
-  up to 41 cycles (`test_read_review.py::test_held_word_one_bank`). An older
-  urgent read of a held word closes its bank to younger reads until the
-  drains reach its word, which no budget counts.
-- Target 4 is missed within the latency load by a GOOSE frame that follows
-  frames of its own ingress port at the full AXI rate. Seven ports send
-  best-effort frames to each other at the full rate both ways (1.75 words a
-  cycle), and 65-byte GOOSE frames go to the three idle ports, at most 1.998
-  words a cycle over any 64 cycles. A GOOSE frame sent inside a busy port's
-  stream leaves up to 60 cycles after its last byte in (43 to 60 at worst
-  in each of four runs of 80 rounds), while GOOSE frames from ports that
-  send nothing else leave within 27 (`test_load_span.py::
-  test_full_rate_background`). Full-rate bursts on all ten ports at up to
-  1.93 words a cycle miss it in two of six runs, with 50 and 44 cycles
-  (`test_full_rate_bursts[edge-2]`, `[edge-6]`). In three misses examined,
-  the source port's `o_rx_tready` fell within three cycles of the GOOSE
-  frame's last beat and stayed low for about 20 cycles. The load is counted
-  from the beats logged at the ports, and an egress frame with a gap inside
-  counts at its worst, so the true load is at most the figure given.
+- The load of the `test_load_span.py` tests is counted from the beats logged
+  at the ports, and an egress frame with a gap inside counts at its worst, so
+  the true load is at most the figure given.
 - A test draft whose full-rate lossless readers were fed from sources that
   ignore pause saw one or two lossless frames per port dropped by admission
   (`DROP_ADMIT`) where the model drops none. Which of the two follows the
