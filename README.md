@@ -36,8 +36,10 @@ duplicate discard table handles HSR and PRP.
   each cell alternating banks, a word read and a word write or two word
   writes per cycle, urgent and then lossless reads oldest first, frames
   stored once for every destination.
-- Egress word reads turn urgent on a 1 Gb/s line schedule, so a frame that
-  has started at a 1 Gb/s MAC gets its words whatever the other ports read.
+- Egress word reads turn urgent on a 1 Gb/s line schedule, word 0 of every
+  frame included, so a frame that a port has taken starts in its line time
+  and a frame that has started at a 1 Gb/s MAC gets its words whatever the
+  other ports read.
 - Admission with guaranteed pools per class, a shared pool with dynamic
   per-queue thresholds and a headroom pool. PFC per (port, class) pair with
   XOFF and XON, a per-port class-to-priority map, interlinks that never pause.
