@@ -37,8 +37,8 @@ duplicate discard table handles HSR and PRP.
   writes per cycle, urgent and then lossless reads oldest first, frames
   stored once for every destination.
 - Egress word reads turn urgent on a 1 Gb/s line schedule, word 0 of every
-  frame included, so a frame that a port has taken starts in its line time
-  and a frame that has started at a 1 Gb/s MAC gets its words whatever the
+  frame included, so a frame that a port has taken is not held off by the
+  reads of other ports, and a frame that has started at a 1 Gb/s MAC gets its words whatever the
   other ports read.
 - Admission with guaranteed pools per class, a shared pool with dynamic
   per-queue thresholds and a headroom pool. PFC per (port, class) pair with
