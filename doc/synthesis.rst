@@ -162,11 +162,8 @@ Results
 -------
 
 The figures below come from one ``make synth`` run on the full design as
-listed in ``rtl/kf_tm.f``, at commit 7e2d2d6. The RTL of this tree differs
-from it only in the pause compare of ``kf_admit_pfc``, which a Yosys
-equivalence run (``equiv_make``, ``equiv_simple``, ``equiv_induct``) proved
-equal to the old logic at five and ten ports. The full design has not been
-synthesized again since.
+listed in ``rtl/kf_tm.f``, at commit 38ef59c, whose RTL is that of this
+tree.
 
 .. list-table::
    :header-rows: 1
@@ -175,14 +172,14 @@ synthesized again since.
      - Synthesis netlist
      - After floorplan
    * - instances (cells and macros)
-     - 629,110
-     - 594,271
+     - 630,008
+     - 595,189
    * - SRAM macros
      - 70
      - 70
    * - area
-     - 28.23 mm\ :sup:`2`
-     - 24.91 mm\ :sup:`2`
+     - 28.24 mm\ :sup:`2`
+     - 24.92 mm\ :sup:`2`
    * - of which macros
      - 15.02 mm\ :sup:`2`
      - 15.02 mm\ :sup:`2`
@@ -196,14 +193,14 @@ synthesized again since.
      - -0.942 ns (slow)
      - -0.942 ns (slow)
    * - worst reset path, slow corner (left out of the figures above)
-     - +2.817 ns
-     - +2.879 ns
+     - +3.038 ns
+     - +3.099 ns
 
 Setup is met at both corners on both netlists. The worst path at the slow
 corner runs from a ``1P_2048x64`` macro of a cell buffer bank into its
 capture flop (``g_out_reg.row_rdata_r``), the 9 ns clock to data of the
 macro plus the wire. No path of the word arbiter comes closer. The run took
-39 minutes.
+33 minutes beside two layout runs.
 
 The worst hold endpoints at both corners are address, data and enable pins
 of the SRAM macros of the cell buffer banks, driven straight from flops with
