@@ -58,12 +58,6 @@ export KF_METAL2_ADJUSTMENT = 0.5
 # as in the register block.
 export PLACE_DENSITY = 0.55
 endif
-# The frame pipeline's hold repair after global route left 0.201 ns on every
-# endpoint, and extraction took 0.202 ns from one flop to flop path over a
-# bare wire, so its repairs keep a larger margin.
-ifeq ($(KF_UNIT),kf_eof_pipe)
-export HOLD_SLACK_MARGIN = 0.3
-endif
 # The register block's first detailed route ended its first iteration with
 # 35,818 violations, 24,391 of them shorts and spacing on Metal2, while the
 # global router had filled Metal2 to 52 % and Metal4 and Metal5 to 12 % and
@@ -164,6 +158,6 @@ export MAKE_TRACKS = $(KF_ROOT)/syn/tracks.tcl
 
 # Layout, used by make pnr
 export FASTROUTE_TCL = $(KF_ROOT)/syn/fastroute.tcl
-export HOLD_SLACK_MARGIN ?= 0.2
+export HOLD_SLACK_MARGIN = 0.2
 export PRE_CTS_TCL = $(KF_ROOT)/syn/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(KF_ROOT)/syn/repair.tcl
