@@ -119,7 +119,7 @@ Results
 -------
 
 The figures come from ``make gate JOBS=2`` on the netlist of the full-size
-``make synth`` run given in the synthesis note (commit 7e2d2d6), with the
+``make synth`` run given in the synthesis note (commit 38ef59c), with the
 units kept as separate modules, on a machine shared with two layout runs.
 
 .. list-table::
@@ -131,29 +131,29 @@ units kept as separate modules, on a machine shared with two layout runs.
      - Peak memory
    * - Icarus compile
      - compiled
-     - 60 s
+     - 94 s
      - 7.1 GB
    * - Reset from X
      - pass, control outputs known from the first reset cycle on,
        ``o_rx_tready`` high on every port from cycle 258 after reset, 758
        cycles checked
-     - 115 s
+     - 121 s
      - 2.5 GB
    * - Yosys cell expansion
      - no kit cell left, no undriven net
-     - 228 s
+     - 236 s
      - 6.9 GB
    * - Verilator
      - C++ written
-     - 604 s
+     - 621 s
      - 9.1 GB
    * - C++ compile, ``-O0``, 2 jobs
      - built
-     - 141 s
+     - 177 s
      - 0.7 GB per compiler
    * - ``test_unicast_full_rate``
      - pass, ended at cycle 4,155
-     - 23 s for the three tests
+     - 32 s for the three tests
      - under 0.1 GB
    * - ``test_forward_mask``
      - pass, ended at cycle 3,362
@@ -164,7 +164,7 @@ units kept as separate modules, on a machine shared with two layout runs.
      -
      -
 
-The whole target took about 20 minutes.
+The whole target took about 22 minutes.
 
 Both checks were also run, on the netlist of an earlier ``make synth`` run,
 on a copy with two faults added at the top level: ``o_irq`` ORed with a flop

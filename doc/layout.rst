@@ -320,13 +320,13 @@ latency after extraction`_).
      - fails, on the RTL before the arbiter change below
    * - ``kf_ddt``
      - 8 stash entries
-     - not reached
+     - 41,259
      - 7.29
-     - met after clock tree synthesis
-     - not reached
-     - 6 Metal2 spacing violations after 52 detailed route iterations
-     - 1.327 (placement)
-     - not finished, see below
+     - -0.846 / +4.546
+     - +0.146 / -0.029
+     - 0, 0
+     - 0.654
+     - fails setup from ``i_cfg_forget`` and hold at one macro pin
    * - ``kf_regs``
      - full
      - 29,408
@@ -424,12 +424,27 @@ left at least its 0.2 ns margin on every endpoint (0.201 ns worst, after
 latency was measured on extracted parasitics. Its setup slack at the slow
 corner, +0.082 ns, is the smallest of the units.
 
-The ``kf_ddt`` run with 120 um channels and the Metal2 cut, from the same
-clone, passed global route and came down from 35,904 violations after the
-first detailed route iteration to 6 Metal2 spacing violations after the
-34th, where it stayed through the 52nd. The 53rd iteration, the first on
-stubborn tiles, had run for more than 80 minutes when the runs had to end,
-so the unit has no routed figure.
+A ``kf_ddt`` run with 120 um channels and the Metal2 cut, from the same
+clone, came down to 6 Metal2 spacing violations after the 34th detailed
+route iteration and stayed there through the 52nd. With the cells spread to
+a placement density of 0.55, as in ``kf_regs``, the unit was laid out again
+from a clone at commit 796544c, whose RTL of the table is that of this
+tree. It routed with no violation in 114 minutes (41,259 cells) and misses
+timing in two places:
+
+* Setup at the slow corner, -0.846 ns on six bits of
+  ``u_match/p4_hit_entry_r``. The path starts at ``i_cfg_forget``, which
+  feeds the aging compare of every way, stash entry and pipeline entry, and
+  runs through 21 cells after the 3.75 ns input delay. The input buffer
+  drives 0.19 pF with 1.17 ns of slew, a hold delay cell of 0.60 ns sits on
+  the last gate, and two weak NAND gates drive about 0.1 pF each. A flop on
+  ``i_cfg_forget`` inside the unit would take the input delay off the path.
+  It moves a change of ``DDT_FORGET`` by one cycle, which the
+  configuration timing of the interface specification has not been checked
+  against, so it was not made.
+* Hold at the fast corner, -0.029 ns at a data pin of a table macro
+  (``g_ram[2]``, fed from the shared write data flops of ``g_ram[0]``). The
+  other macro pins keep their margin.
 
 The layouts of this tree run from a clone whose SDC does not change during
 the run, because the flow's make rules make every step depend on the SDC,
@@ -505,8 +520,8 @@ We therefore set the vertical macro halo of ``kf_ddt`` to 60 um
 120 um high with the same two columns. Run with the flow's ``grt`` target to
 global route, in 16 minutes, the unit then had no overflow on any layer
 (17.0 % of the routing resources used), and the timing repair after global
-route left setup at +0.140 ns and met the hold margin. It was not taken on
-through detailed route, so ``kf_ddt`` has no routed figure.
+route left setup at +0.140 ns and met the hold margin. Detailed route then
+kept six Metal2 spacing violations until the cells were spread (above).
 
 Buffer manager
 ~~~~~~~~~~~~~~
