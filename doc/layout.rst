@@ -424,6 +424,12 @@ left at least its 0.2 ns margin on every endpoint (0.201 ns worst, after
 latency was measured on extracted parasitics. Its setup slack at the slow
 corner, +0.082 ns, is the smallest of the units.
 
+A run with the hold margin of ``kf_eof_pipe`` raised from 0.2 to 0.3 ns,
+from a clone at commit 2213960, failed in clock tree synthesis like the run
+on the smaller die: the hold repair inserted 2,796 buffers for 6,064
+endpoints and detailed placement could not legalize them (DPL-0036). The
+margin stays at 0.2 ns, and the miss of less than 1 ps stands.
+
 A ``kf_ddt`` run with 120 um channels and the Metal2 cut, from the same
 clone, came down to 6 Metal2 spacing violations after the 34th detailed
 route iteration and stayed there through the 52nd. With the cells spread to
