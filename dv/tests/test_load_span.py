@@ -251,6 +251,15 @@ def whole_words(rng, slots):
     return [BEAT_BYTES * size for size in sizes]
 
 
+def start_full_rate(bench):
+    # No hold-off, every MAC at the full AXI rate both ways
+    bench.cfg(rm.HOLDOFF, 0)
+    bench.pace_all("full")
+    for port in range(rm.NUM_PORTS):
+        bench.stim.ready(port, "on")
+    bench.wait(400)
+
+
 def background_rounds(bench, seed):
     # Each round's streams are queued in one cycle once every frame of the last round is in,
     # so a beat that the block held back in an earlier round moves no planned slot.
@@ -259,11 +268,7 @@ def background_rounds(bench, seed):
     busy = sorted(rng.sample(ports, BACKGROUND_PORTS))
     idle = [port for port in ports if port not in busy]
     sink = dict(zip(busy, busy[1:] + busy[:1]))
-    bench.cfg(rm.HOLDOFF, 0)
-    bench.pace_all("full")
-    for port in ports:
-        bench.stim.ready(port, "on")
-    bench.wait(400)
+    start_full_rate(bench)
 
     sent = []
     number = 0
@@ -358,11 +363,7 @@ LATE = range(0, 48)
 def burst_rounds(bench, seed, round_words):
     rng = random.Random(0xD100 + seed)
     ports = list(range(rm.NUM_PORTS))
-    bench.cfg(rm.HOLDOFF, 0)
-    bench.pace_all("full")
-    for port in ports:
-        bench.stim.ready(port, "on")
-    bench.wait(400)
+    start_full_rate(bench)
     sent = []
     number = 0
     for round_number in range(BURST_ROUNDS):
