@@ -178,7 +178,7 @@ Floorplan netlist
 The floorplan step of the flow repairs timing by removing buffers, sizing and
 swapping cells, and it adds tie cells, so its netlist differs from the
 synthesis netlist. We wrote it from ``2_1_floorplan.odb`` of the same run with
-OpenROAD's ``write_verilog`` (594,271 instances, 70 SRAM macros, one flat
+OpenROAD's ``write_verilog`` (595,189 instances, 70 SRAM macros, one flat
 module) and ran ``make gate`` on it:
 
 .. code-block:: shell
@@ -199,19 +199,19 @@ module) and ran ``make gate`` on it:
      - Peak memory
    * - Icarus compile and reset from X
      - pass, same figures as the synthesis netlist
-     - 38 s and 90 s
+     - 39 s and 93 s
      - 5.7 GB and 2.1 GB
    * - Yosys cell expansion
      - no kit cell left, no undriven net
-     - 201 s
+     - 186 s
      - 6.9 GB
    * - Verilator and C++ compile
      - built
-     - 415 s and 128 s
+     - 369 s and 133 s
      - 6.8 GB and 0.6 GB per compiler
    * - the three tests
      - 3 of 3 pass, ending at the same cycles as on the synthesis netlist
-     - 16 s for the three
+     - 15 s for the three
      - under 0.1 GB
 
 ``make gate`` has no target for this netlist of its own, because
