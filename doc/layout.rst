@@ -301,14 +301,13 @@ latency after extraction`_).
      - passes
    * - ``kf_admit``
      - 5 ports
-     - 36,310
+     - 37,451
      - 1.44
-     - -0.022 / +5.149
-     - +0.008 / +0.093
+     - +0.751 / +5.300
+     - +0.209 / +0.108
      - 0, 0
-     - 0.417
-     - fails setup by 0.022 ns on the RTL before the pause compare change
-       below, which has not been laid out
+     - 0.360
+     - passes
    * - ``kf_buf_mgr``
      - full
      - not reached
@@ -407,7 +406,10 @@ path of three gates. Each pair now compares its own count, and the charge
 only selects the equal case (see the admission section of the
 microarchitecture note). A Yosys ``equiv_make``, ``equiv_simple`` and
 ``equiv_induct`` run proved the changed ``kf_admit_pfc`` equal to the old one
-at five and at ten ports. The changed unit has not been laid out.
+at five and at ten ports. The changed unit was laid out from a clone at
+commit c87dc63, whose RTL of admission is that of this tree, and passes in
+173 minutes beside the duplicate discard table run, with input hold slacks
+of +0.209 and +0.157 ns.
 
 ``kf_eof_pipe`` with its own-post parks was laid out from a clone at commit
 8c0fc80 with a die of 1,250 um. Its first run on the 1,050 um die failed in
