@@ -316,7 +316,8 @@ latency after extraction`_).
      - not reached
      - global route failed, 135,867 overflows
      - 2.211 (placement)
-     - fails, on the RTL before the arbiter change below
+     - fails, on the RTL before the arbiter change and the interleaved
+       banks, not laid out since
    * - ``kf_ddt``
      - 8 stash entries
      - 41,259
@@ -343,7 +344,7 @@ latency after extraction`_).
      - +0.338 / +0.176
      - 0, 0
      - 0.295
-     - passes
+     - passed before the word 0 due time, not laid out since
    * - ``kf_ing_port``
      - full
      - 21,997
@@ -370,7 +371,7 @@ latency after extraction`_).
      - +0.322 / +0.158
      - 0, 0
      - 0.326
-     - passes
+     - passed before the word 0 due time, not laid out since
 
 ``kf_regs``, ``kf_stats``, ``kf_queue_mgr`` and ``kf_sched`` were laid
 out with the SDC as it is now, its minimum input delay of 0.12 ns included,
@@ -379,9 +380,9 @@ tree. Their worst input hold slacks are +0.133 and +0.141 ns for
 ``kf_regs``, +0.100 and +0.136 ns for ``kf_stats``, +0.205 and +0.293 ns
 for ``kf_queue_mgr`` and +0.320 and +0.149 ns for ``kf_sched`` (slow and
 fast). ``kf_queue_mgr`` routed in 68 minutes and ``kf_sched`` in 25.
-``kf_egr_port_ring`` was laid out from a clone at commit f1f0867, whose RTL
-of the egress port is that of this tree, with the 66-byte HSR padding. It
-passes in 32 minutes, with input hold slacks of +0.338 and +0.186 ns. ``kf_regs`` routed in
+``kf_egr_port_ring`` was laid out from a clone at commit f1f0867, with the
+66-byte HSR padding and before the due time of word 0 reads. It passed in
+32 minutes, with input hold slacks of +0.338 and +0.186 ns. ``kf_regs`` routed in
 53 minutes with the Metal2 cut of ``syn/config.mk``
 (``KF_METAL2_ADJUSTMENT`` 0.5 in ``syn/fastroute.tcl``) and a placement
 density of 0.55, and ``kf_stats`` in 88 minutes. Without the cut, an
@@ -392,9 +393,17 @@ flop-to-pin wiring of the unit on Metal2 (51.8 % used against 12.3 % on
 Metal4). ``kf_ddt`` now gets the same cut.
 
 ``kf_ing_port``, ``kf_ing_port_ring``, ``kf_egr_port`` and ``kf_admit``
-were laid out from a clone at commit b194d5a, whose RTL of the ports is
-that of this tree. The ports pass in 20 to 26 minutes, with worst input hold
+were laid out from a clone at commit b194d5a, whose RTL of the ingress ports
+is that of this tree and whose egress port reader had no due time for word
+0 reads yet. The ports passed in 20 to 26 minutes, with worst input hold
 slacks of +0.141 ns (``kf_ing_port``, fast) and above.
+
+The egress port with the due time of word 0 reads (``kf_egr_port`` and
+``kf_egr_port_ring``) and the buffer manager with the words of a cell
+interleaved over the banks were started from a clone at commit 38ef59c,
+whose RTL is that of this tree. The egress port runs had not finished and
+the five-port buffer manager was in its first steps when the runs had to
+end, so these units have no figure on their final RTL.
 
 ``kf_admit`` routed with no violation in 78 minutes and failed setup at the
 slow corner by 0.022 ns on two bits of ``u_pfc/o_pause_req``. The path ran
@@ -500,7 +509,7 @@ sub-tables and 24 macros, and its compare and verdict at full size. Only the
 stash in flops shrinks from 32 entries to 8. The buffer manager keeps its 26 macros, its
 2,048 cells with their link, metadata and reference count tables, and its
 free lists. Its per-port request flops, picks and age order shrink to five
-ports. The five-port buffer manager has not been laid out yet.
+ports. The five-port buffer manager has not been laid out yet (see above).
 
 At five ports the global route of ``kf_admit`` had no overflow on any layer
 (12.0% of the routing resources used), and its detailed route went from
