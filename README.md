@@ -156,30 +156,31 @@ other problem it finds, or a pass, fails `make test`
 
 - `make pnr` has not passed. With the SDC as it is now (minimum input
   delay 0.12 ns) `kf_regs`, `kf_stats`, `kf_queue_mgr`, `kf_sched`,
-  `kf_ing_port`, `kf_ing_port_ring`, `kf_egr_port` and `kf_egr_port_ring`
-  pass on their final RTL, with 0 DRC violations and 0 unrouted nets, worst
-  setup +0.308 ns slow (`kf_sched`) and worst hold +0.100 ns slow
-  (`kf_stats`) and +0.036 ns fast (`kf_queue_mgr`). Three units do not:
+  `kf_admit` (five ports), `kf_ing_port` and `kf_ing_port_ring` pass on
+  their final RTL, with 0 DRC violations and 0 unrouted nets, worst setup
+  +0.308 ns slow (`kf_sched`) and worst hold +0.100 ns slow (`kf_stats`)
+  and +0.036 ns fast (`kf_queue_mgr`). The others do not:
   - `kf_eof_pipe`, on a die of 1,250 um, routes with no violation and
     misses hold at the fast corner by less than 1 ps on one flop fed by
     another over a bare wire, after extraction took more than the 0.2 ns
-    margin that the hold repair had left.
-  - `kf_admit` at five ports missed setup by 0.022 ns in the pause request.
-    The pause compare has since been restructured (each pair compares its
-    own count, proven equal to the old logic by a Yosys equivalence run),
-    and the changed unit has no finished layout.
-  - `kf_ddt` at eight stash entries, with the Metal2 cut that let `kf_regs`
-    route, came down to 6 Metal2 spacing violations in detailed route and
-    had not finished when the runs had to end.
+    margin that the hold repair had left. A margin of 0.3 ns made clock
+    tree synthesis fail to legalize its hold buffers.
+  - `kf_ddt` at eight stash entries routes with no violation and misses
+    setup at the slow corner by 0.846 ns on a path from `i_cfg_forget`
+    into the aging compare, and hold at the fast corner by 0.029 ns at one
+    table macro pin.
+  - `kf_egr_port` and `kf_egr_port_ring` passed before word 0 reads got
+    their due time and have no layout of their final RTL.
+  - `kf_buf_mgr` (88,029 cells at full size) has no layout of its final
+    RTL. Its last full-size run, on older RTL, failed setup by 8.07 ns
+    after clock tree synthesis and global route with 135,867 overflows.
+    `syn/config.mk` lays it out at five ports (34,054 cells after the
+    flow's synthesis on the RTL before the interleaved banks), which has
+    not finished.
 
-  `kf_buf_mgr` (88,029 cells at full size) has not been placed since its
-  read capture and urgent tier. Its last full-size run, on older RTL, failed
-  setup by 8.07 ns after clock tree synthesis and global route with 135,867
-  overflows. `syn/config.mk` now lays it out at five ports (34,054 cells
-  after the flow's synthesis), which has not been run. `kf_admit`,
-  `kf_ddt` and `kf_buf_mgr` are laid out at a reduced size (five ports,
-  eight stash entries, five ports), as the requirements allow past 40,000
-  cells (`doc/layout.rst`).
+  `kf_admit`, `kf_ddt` and `kf_buf_mgr` are laid out at a reduced size
+  (five ports, eight stash entries, five ports), as the requirements allow
+  past 40,000 cells (`doc/layout.rst`).
 - The port clock takes the fast corner's mean insertion delay, so input setup
   at the slow corner stays optimistic by the difference of the two means
   after extraction (0.25 ns in `kf_sched`, 0.33 ns in `kf_eof_pipe`,
