@@ -86,8 +86,8 @@ which installs tshark and Python's venv module from the distribution, puts
 scapy, pytest and pytest-xdist into a virtual environment under `build/venv`
 (`make venv`, which the Python targets make on their own) and then runs
 `make lint elab test mutants formal coverage`. On eight cores with an empty
-HOME on a clean clone, beside two layout runs and a gate-level run, the
-whole of it took 47 minutes.
+HOME on a clean clone, beside two layout runs, a synthesis run and a
+gate-level run, the whole of it took 39 minutes.
 
 | Target | What it runs |
 |---|---|
