@@ -200,6 +200,13 @@ Test plan
        bank 0 or all in bank 1. The ports do not show a cell's bank, so the
        test works it out from the allocation rule (port p starts on bank
        p mod 2, and its cells alternate) and checks every round against it
+   * - ``test_load_span.py``
+     - target 4 at the edge of the specification's load: seven ports at the
+       full AXI rate both ways with GOOSE frames to the other three, and
+       full-rate bursts on all ten ports with GOOSE frames inside, at the end
+       of and behind them. The test counts the words the ports ask for in
+       every 64-cycle window from the beats logged at the ports and fails
+       when a window holds more than 128
    * - ``test_start_reads.py``
      - frame continuity at an idle 1 Gb/s port that strips the VLAN and HSR
        tags of a GOOSE frame from an interlink, while nine lossless frames
