@@ -365,13 +365,13 @@ latency after extraction`_).
      - passes
    * - ``kf_egr_port``
      - full
-     - 14,533
+     - 14,455
      - 0.58
-     - +0.683 / +3.081
-     - +0.322 / +0.158
+     - +0.708 / +3.111
+     - +0.182 / +0.132
      - 0, 0
-     - 0.326
-     - passed before the word 0 due time, not laid out since
+     - 0.319
+     - passes
 
 ``kf_regs``, ``kf_stats``, ``kf_queue_mgr`` and ``kf_sched`` were laid
 out with the SDC as it is now, its minimum input delay of 0.12 ns included,
@@ -401,9 +401,10 @@ slacks of +0.141 ns (``kf_ing_port``, fast) and above.
 The egress port with the due time of word 0 reads (``kf_egr_port`` and
 ``kf_egr_port_ring``) and the buffer manager with the words of a cell
 interleaved over the banks were started from a clone at commit 38ef59c,
-whose RTL is that of this tree. The egress port runs had not finished and
-the five-port buffer manager was in its first steps when the runs had to
-end, so these units have no figure on their final RTL.
+whose RTL is that of this tree. ``kf_egr_port`` passes in 25 minutes, with
+input hold slacks of +0.182 and +0.132 ns. ``kf_egr_port_ring`` had not
+finished and the five-port buffer manager was in its first steps when the
+runs had to end, so these two have no figure on their final RTL.
 
 ``kf_admit`` routed with no violation in 78 minutes and failed setup at the
 slow corner by 0.022 ns on two bits of ``u_pfc/o_pause_req``. The path ran
