@@ -338,13 +338,13 @@ latency after extraction`_).
      - passes
    * - ``kf_egr_port_ring``
      - full
-     - 14,527
+     - 14,588
      - 0.58
-     - +0.488 / +3.036
-     - +0.338 / +0.176
+     - +0.449 / +3.011
+     - +0.397 / +0.173
      - 0, 0
-     - 0.295
-     - passed before the word 0 due time, not laid out since
+     - 0.351
+     - passes
    * - ``kf_ing_port``
      - full
      - 21,997
@@ -380,9 +380,7 @@ tree. Their worst input hold slacks are +0.133 and +0.141 ns for
 ``kf_regs``, +0.100 and +0.136 ns for ``kf_stats``, +0.205 and +0.293 ns
 for ``kf_queue_mgr`` and +0.320 and +0.149 ns for ``kf_sched`` (slow and
 fast). ``kf_queue_mgr`` routed in 68 minutes and ``kf_sched`` in 25.
-``kf_egr_port_ring`` was laid out from a clone at commit f1f0867, with the
-66-byte HSR padding and before the due time of word 0 reads. It passed in
-32 minutes, with input hold slacks of +0.338 and +0.186 ns. ``kf_regs`` routed in
+``kf_regs`` routed in
 53 minutes with the Metal2 cut of ``syn/config.mk``
 (``KF_METAL2_ADJUSTMENT`` 0.5 in ``syn/fastroute.tcl``) and a placement
 density of 0.55, and ``kf_stats`` in 88 minutes. Without the cut, an
@@ -401,10 +399,10 @@ slacks of +0.141 ns (``kf_ing_port``, fast) and above.
 The egress port with the due time of word 0 reads (``kf_egr_port`` and
 ``kf_egr_port_ring``) and the buffer manager with the words of a cell
 interleaved over the banks were started from a clone at commit 38ef59c,
-whose RTL is that of this tree. ``kf_egr_port`` passes in 25 minutes, with
-input hold slacks of +0.182 and +0.132 ns. ``kf_egr_port_ring`` had not
-finished and the five-port buffer manager was in its first steps when the
-runs had to end, so these two have no figure on their final RTL.
+whose RTL is that of this tree. ``kf_egr_port`` and ``kf_egr_port_ring``
+pass in 25 minutes each, with input hold slacks of +0.182 and +0.132 ns and
+of +0.397 and +0.222 ns. The five-port buffer manager was in its first steps
+when the runs had to end, so it has no figure on its final RTL.
 
 ``kf_admit`` routed with no violation in 78 minutes and failed setup at the
 slow corner by 0.022 ns on two bits of ``u_pfc/o_pause_req``. The path ran
