@@ -368,7 +368,9 @@ leaves the other copy free to be delivered.
   seven posts in fifteen cycles. What the later frames of the waiting
   frame's port do is given in Order and meetings.
 * **Aging.** A tick occurs every ``DDT_TICK`` cycles. A new ``DDT_TICK`` value
-  may apply to the tick period in progress or from the next one. The table is
+  may apply to the tick period in progress or from the next one. A new
+  ``DDT_FORGET`` value reaches the expiry checks of the table one cycle after
+  the write takes effect. The table is
   swept for expired entries, one row at a time, so that every row is visited
   within 2,048 cycles. A stamp is 8 bits, so the registers refuse settings
   under which a stamp could wrap before the sweep has been round. An entry expires once

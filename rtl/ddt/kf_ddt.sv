@@ -131,6 +131,14 @@ module kf_ddt
     mask_t dest;
   } change_t;
 
+  // Forget time, registered on entry and loaded in reset too. It feeds the
+  // expiry compares of every entry read and of the stash in one cycle.
+  logic [7:0] forget_r;
+
+  always_ff @(posedge i_clk) begin
+    forget_r <= i_cfg_forget;
+  end
+
   // Issue
 
   op_t  issue_op;
@@ -288,7 +296,7 @@ module kf_ddt
   ) u_match (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_cfg_forget    (i_cfg_forget),
+      .i_cfg_forget    (forget_r),
       .i_p3_sa         (p3_r.sa),
       .i_p3_seq        (p3_r.seq),
       .i_p3_tick       (p3_r.tick),
@@ -349,7 +357,7 @@ module kf_ddt
 
   always_comb begin
     stash_full = (32'(stash_count) == STASH);
-    head_live = is_live(stash_view[0].valid, stash_view[0].stamp, p5_r.tick, i_cfg_forget);
+    head_live = is_live(stash_view[0].valid, stash_view[0].stamp, p5_r.tick, forget_r);
 
     // entry after this operation
     updated = p5_base;
@@ -425,7 +433,7 @@ module kf_ddt
     p6_change_nxt.in_stash = p5_verdict_r.in_stash;
     p6_change_nxt.removed = remove;
     p6_change_nxt.live_for_next = (p5_r.kind != OP_SWEEP) &&
-        is_live(updated.valid, updated.stamp, p3_r.tick, i_cfg_forget);
+        is_live(updated.valid, updated.stamp, p3_r.tick, forget_r);
     p6_change_nxt.sub = p5_verdict_r.sub;
     p6_change_nxt.way = p5_verdict_r.way;
     p6_change_nxt.slot = p5_verdict_r.slot;
