@@ -67,6 +67,13 @@ ifeq ($(KF_UNIT),kf_regs)
 export KF_METAL2_ADJUSTMENT = 0.5
 export PLACE_DENSITY = 0.55
 endif
+# Extraction took more than the 0.2 ns hold margin from one flop to flop
+# wire of the frame pipeline, and a margin of 0.3 ns from clock tree
+# synthesis on added more hold buffers than detailed placement could
+# legalize. The repair after global route alone gets the larger margin.
+ifeq ($(KF_UNIT),kf_eof_pipe)
+export KF_GRT_HOLD_MARGIN = 0.3
+endif
 KF_SOURCES = { grep '^rtl/common/' rtl/kf_tm.f; echo '-f rtl/$(KF_UNIT_DIR)/$(KF_UNIT_DIR).f'; }
 endif
 
