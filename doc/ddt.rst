@@ -122,8 +122,9 @@ A tick counter advances every ``i_cfg_tick`` cycles (0 counts as 1) and
 ``o_tick`` pulses in the cycle the 8-bit tick count takes its new value. Each
 operation samples the tick count in the cycle it is issued and uses that value
 both for the age compare and as the stamp of an entry it inserts. An entry is
-live while ``(tick - stamp) mod 256 <= F`` with F = ``i_cfg_forget``, and an
-expired entry is treated as empty by lookups, inserts and the stash.
+live while ``(tick - stamp) mod 256 <= F``, and an expired entry is treated
+as empty by lookups, inserts and the stash. F is ``i_cfg_forget`` as
+registered on entry, so a change reaches the compares one cycle later.
 
 So a second copy accepted less than F x ``i_cfg_tick`` cycles after the first
 copy is always discarded, and one accepted (F + 1) x ``i_cfg_tick`` cycles or
