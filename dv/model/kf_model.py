@@ -74,6 +74,7 @@ class TmModel:
         self.guar_used = [0] * rm.NUM_CLASSES
         self.shared_used = 0
         self.head_used = 0
+        self.cells_used = 0
         self.pair_cells = {}
         self.pair_head = {}
         self.xoff = {}
@@ -121,7 +122,7 @@ class TmModel:
         return value >> (16 * (cls % 2)) & 0xFFFF
 
     def free_cells(self):
-        return rm.NUM_CELLS - sum(len(frame.cells) for frame in self.frames.values())
+        return rm.NUM_CELLS - self.cells_used
 
     def irq(self):
         return bool(self.irq_status & self.values[rm.IRQ_ENABLE])
@@ -428,6 +429,10 @@ class TmModel:
         return self.queue_cells[port][cls] << 3 < self.threshold_x8()
 
     def _pick_pool(self, frame):
+        # Pool sizes can add up to more than the buffer, so a cell can find its pool open
+        # and no cell free
+        if self.cells_used >= rm.NUM_CELLS:
+            return None
         if not frame.pausing:
             if self._guar_room(frame.cls):
                 return "guar"
@@ -443,6 +448,7 @@ class TmModel:
 
     def _charge(self, frame, pool):
         frame.cells.append(pool)
+        self.cells_used += 1
         if pool == "guar":
             self.guar_used[frame.cls] += 1
         elif pool == "shared":
@@ -457,6 +463,7 @@ class TmModel:
 
     def _free(self, frame):
         pair = (frame.port, frame.cls)
+        self.cells_used -= len(frame.cells)
         for pool in frame.cells:
             if pool == "guar":
                 self.guar_used[frame.cls] -= 1
