@@ -284,6 +284,15 @@ Test plan
      - several pause commands in one cycle, to three egress ports and twice to
        one of them, now and a set number of cycles later, with multicast
        frames of paused and free classes queued on all three
+   * - ``test_pause_overrun.py``
+     - edge sources that ignore pause past ``HEAD_PAIR`` and an interlink past
+       its class's guaranteed pool, with the shared pool full, beside a partner
+       that honours pause with the densest pattern of its window. Against held
+       and paused readers the kept and dropped frames, the headroom filled to
+       the cap exactly and one cell past it, counters and pause changes match
+       the model. Against slow readers, where the model has no timing, every
+       loss is counted, the honouring partner loses nothing, and the block
+       drains and carries on
    * - ``test_ingress_hold.py``
      - ``PORT_CTRL`` writes landing while a first beat waits in the ingress
        hold register, with ``RX_EN`` set or clear before the write, under

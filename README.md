@@ -215,10 +215,23 @@ other problem it finds, or a pass, fails `make test`
 - The load of the `test_load_span.py` tests is counted from the beats logged
   at the ports, and an egress frame with a gap inside counts at its worst, so
   the true load is at most the figure given.
-- A test draft whose full-rate lossless readers were fed from sources that
-  ignore pause saw one or two lossless frames per port dropped by admission
-  (`DROP_ADMIT`) where the model drops none. Which of the two follows the
-  specification was not worked out, and no test covers the case.
+- The model has no timing. It sends a frame to a running reader in the step
+  that stores it, so it never holds the cells of frames still arriving or
+  being read, and it cannot say which frames find the pools full while
+  readers run. Sources that ignore pause are therefore checked against the
+  model only with held or paused readers
+  (`test_pause_overrun.py::test_sources_ignore_pause`), where the design
+  keeps and drops exactly the frames the model does. With slow readers
+  (`test_sources_ignore_pause_slow_readers`) the test checks only that every
+  loss is counted in `DROP_ADMIT` and `DROP_CLASS`, that the partner that
+  honours pause loses nothing and that the block drains. A run outside the
+  suite with nine sources at the full stream rate into nine 1 Gb/s readers
+  lost two lossless frames from each interlink where the model lost none.
+  The specification drops a frame when no pool has room for its next cell,
+  and the log shows at least 648 to 732 cells of whole frames waiting at
+  those drops, against 768 in the shared pool and the two lossless
+  guaranteed pools, which are all that an interlink's lossless frames can
+  use. This was not decided exactly.
 - With a MAC that takes a beat every cycle, the pick window leaves a gap of
   about 5 to 7 cycles between frames. Line rate holds.
 - The waived mutants m25 and m35 add a loop pass past the end of a vector.
