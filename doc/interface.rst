@@ -330,6 +330,14 @@ left of the 2,048 cells after eight guaranteed pools of 32. The burst budget
 for lossless traffic is the class's guaranteed pool for frames that cannot be
 paused and ``HEAD_PAIR`` per pair for pausing frames.
 
+A partner that keeps sending after the request rose gets no more than that.
+Once the shared pool is full and its pair holds ``HEAD_PAIR`` headroom cells,
+its next cell is out of pool, and the lossless frame is dropped and counted
+like any other frame out of pool (see Errors). With ``HEAD_SIZE`` below
+``HEAD_PAIR`` times the number of pausing pairs, such a pair can take
+headroom that another pair needs, and that pair can then lose frames
+although its partner keeps to the response delay.
+
 Duplicate discard
 -----------------
 
