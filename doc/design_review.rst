@@ -529,7 +529,11 @@ worked by hand from the documents. L is the cycle of the last beat in.
        now states that such a frame is not seen and that the park drains by
        age, and the miss is in the README's known issues.
      - ``test_own_load.py::test_lossless_behind_post_wait[full-30-*]``
-       (known failures, 47 and 59 cycles)
+       (known failures, 47 and 59 cycles),
+       ``test_own_credit.py::test_goose_behind_full_park`` (known failures,
+       60 to 68 cycles, and with lossless frames of the other ports 39 to
+       81 cycles after the last byte in, the frame held up to 229 cycles
+       at its first beats)
    * - The specification said the oldest parked frame is served as lossless
        while a lossless frame waits behind the parked frames, but the note
        said the merge cannot see a lossless frame still in the ingress port.
@@ -549,7 +553,10 @@ worked by hand from the documents. L is the cycle of the last beat in.
        at the interlink's take instead of the pipeline would remove the
        wait and needs its own review.
      - ``test_own_load.py::test_lossless_meets_parked_frame[lossless]``
-       (an SV frame behind a parked GOOSE frame, 35 cycles)
+       (an SV frame behind a parked GOOSE frame, 35 cycles),
+       ``test_own_credit.py::test_goose_behind_parked_frames`` (29 to 37
+       cycles, and with peer frames on both interlinks known failures at
+       45 to 97 cycles)
    * - The one-bank collision in HSR mode with port 0's head promoted: a
        credit returns in the cycle the victim frame is offered, the promoted
        head wins by age and the victim leaves at L + 41.

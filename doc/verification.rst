@@ -275,6 +275,15 @@ Test plan
        ``FWD_MASK``, admission, hold-off, full interlink queues) followed by
        more posts than credits, reset while posts wait, and
        ``RED_CTRL.MODE`` written while frames wait for credits
+   * - ``test_own_credit.py``
+     - lossless edge frames that wait for own post credits in HSR mode, all
+       eight edge ports sending 60-byte frames to the interlinks at the full
+       stream rate. Three GOOSE frames from three ports to the ring and to
+       idle ports end in one cycle, each behind two frames of its port for
+       the ring, with and without peer frames on both interlinks. A GOOSE
+       frame to an idle port sits behind a full park while the other ports
+       send best-effort or GOOSE frames to the ring. Each case sweeps its
+       offset in the round
    * - ``test_pause_map.py``
      - two lossless classes on one wire priority handing XOFF over, by a
        headroom cell and by crossing ``XOFF``, at distances of -60 to +54

@@ -125,6 +125,8 @@ column is the requirement.
 | Lossless frame to an idle port, last byte in to first byte out | 40 cycles | 21 to 25 cycles; 22 in the plan's worst case (redundant GOOSE to nine ports meeting nine best-effort frame ends) | `make test` (`test_idle_port_latency`, `test_worst_case_latency`) |
 | GOOSE frame to idle port 7 behind frames of its port that wait for own post credits: seven edge ports send 9, 12 or 30 rounds of 60-byte frames to the interlinks at the full stream rate in HSR mode | 40 cycles | 21 cycles to port 7 alone, 27 and 28 to port 7 and the ring after 9 and 12 rounds. Not met after 30 rounds: 46 and 56 cycles | `make test` (`test_lossless_behind_post_wait`) |
 | Lossless frame to idle port 7 from an edge port whose frames wait for own post credits, seven other edge ports sending 12 rounds to the interlinks at the full stream rate: behind a parked best-effort frame of its class (class 4 made lossless in between), or an SV frame behind a parked GOOSE frame for the ring while GOOSE frames of the other seven ports wait for credits too | 40 cycles | in order behind the parked frame of its class, 7 cycles after that frame left port 7; SV frame 39 cycles | `make test` (`test_lossless_meets_parked_frame`) |
+| Three GOOSE frames from edge ports 0, 1 and 2 to the ring and to idle ports 5, 6 and 7, ending in one cycle, each behind two frames of its port for the ring that wait for own post credits, after eight edge ports sent 10 or 14 rounds of 60-byte frames to the interlinks at the full stream rate in HSR mode, at five offsets in the round | 40 cycles | 29 to 37 cycles. Not met when both interlinks bring peer frames at the full stream rate: 45 to 97 cycles | `make test` (`test_goose_behind_parked_frames`) |
+| GOOSE frame to idle port 7 behind a full park, all eight edge ports sending 60-byte frames to the interlinks at the full stream rate in HSR mode, at four offsets, while ports 1 to 7 send 0, 2, 6 or 12 rounds of GOOSE frames to the ring | 40 cycles | not met: 60 to 68 cycles with no GOOSE load. With it, 39 to 81 cycles after the last byte in, and up to 310 cycles after the cycle in which the last beat would have come in, the frame being held at its first beats for up to 229 cycles | `make test` (`test_goose_behind_full_park`) |
 | Lossless frame to a busy port | one maximum-size frame | 376 cycles, limit 426 | `make test` (`test_busy_port_latency`) |
 | Lossless frame to an idle port, ten 65-byte lossless frames ending in one cycle while eight busy ports pick their next frames together | 40 cycles | first cells split over both banks: 33 to 36 cycles to idle port 1 over the nine sources, 32 to 34 to port 0. All ten first cells in one bank: 32 to 36 cycles to idle port 1, 34 to 35 to port 0, over both banks and the nine sources. With byte-paced ingress (`mac`), split: 28 to 37 cycles to port 1, 28 to 37 to port 0. In one bank: 32 to 36 cycles to port 1, 32 to 36 to port 0. In all 54 sets every frame to a busy port is taken by the first pick window that opens more than 31 cycles after its last byte in | `make test` (`test_idle_port_pick_collision`, `test_idle_port_pick_collision_one_bank`) |
 | Lossless frame to an idle port, every port idle: ten 65-byte GOOSE frames, one from each port to another, first and last beats in one cycle, random destinations, 200 rounds per set, with the ten first cells split over both banks, all in bank 0 or all in bank 1 | 40 cycles | At 1 Gb/s ingress and egress, with the ingress beats spread over the wire time or handed over once their bytes are in: 23 to 37 cycles split, 21 to 35 in bank 0 and in bank 1. At the full AXI rate both ways: 25 to 39 cycles split, 23 to 37 in bank 0 and in bank 1 | `make test` (`test_ten_idle_ports`, `test_ten_idle_ports_one_bank`) |
@@ -297,20 +299,32 @@ other problem it finds, or a pass, fails `make test`
   target (at most 37 cycles), and at 27 rounds only the GOOSE frame to the
   ring missed it (48 cycles). The table cannot
   take posts at that rate whatever the credit count (microarchitecture
-  note, Own post waits). Worked by hand and not simulated: with all eight
-  edge ports sending at the full stream rate, a lossless frame behind a full
-  park takes at least 41 cycles, and when other ports send lossless frames
-  to the ring, they take every credit and it has no bound. The fix needs
-  the ingress port to tell the merge that a lossless frame waits behind the
-  descriptor it presents.
+  note, Own post waits). When all eight edge ports send 60-byte frames to
+  the interlinks at the full stream rate, a GOOSE frame of port 0 to idle
+  port 7 behind a full park leaves 60 to 68 cycles after its last byte
+  (`test_own_credit.py::test_goose_behind_full_park[0]`). When ports 1 to 7
+  also send 2, 6 or 12 rounds of GOOSE frames to the ring, their promoted
+  heads take the credits ahead of port 0, and most of the wait moves into
+  the ingress port. The GOOSE frame is held at its first beats with
+  `tready` low for up to 229 cycles and leaves 39 to 81 cycles after its
+  last byte in, but up to 172, 241 and 310 cycles after the cycle in which
+  its last beat would have come in unheld. That wait grows with the
+  lossless rounds of the other ports, and the 40-cycle check from the last
+  byte in does not see it. The fix needs the ingress port to tell the merge
+  that a lossless frame waits behind the descriptor it presents.
 - Target 4 can be missed by a lossless frame that waits for own post
   credits in a park that holds all of its port's frames ahead of it. It
   takes one credit for each frame ahead that posts, credits come at most
   three in eight cycles, and promoted park heads of several ports share
-  them by age. Worked by hand and not simulated: three GOOSE frames from
-  three ports, each behind two parked frames, take at least 42 cycles.
-  An SV frame behind one parked GOOSE frame that shares the credits with
-  seven ports takes 39 cycles in simulation
+  them by age. Three GOOSE frames from ports 0, 1 and 2 to the ring and to
+  idle ports 5, 6 and 7, ending in one cycle, each behind two frames of its
+  port for the ring that still wait for credits, leave 29 to 37 cycles
+  after their last byte when the table serves posts alone. When both
+  interlinks also bring peer frames at the full stream rate, whose lookups
+  go ahead of the posts, they leave 45 to 97 cycles after it
+  (`test_own_credit.py::test_goose_behind_parked_frames`). An SV frame
+  behind one parked GOOSE frame that shares the credits with seven ports
+  takes 39 cycles in simulation
   (`test_lossless_meets_parked_frame[lossless]`). The fix needs a different
   point of the pipeline at which frames post.
 - The parks add about 4,300 flops to `kf_eof_pipe`, and an eligibility
