@@ -555,8 +555,9 @@ worked by hand from the documents. L is the cycle of the last beat in.
      - ``test_own_load.py::test_lossless_meets_parked_frame[lossless]``
        (an SV frame behind a parked GOOSE frame, 35 cycles),
        ``test_own_credit.py::test_goose_behind_parked_frames`` (29 to 37
-       cycles, and with peer frames on both interlinks known failures at
-       45 to 97 cycles)
+       cycles after 10 or 14 load rounds, known failures at 36 to 44 cycles
+       after 20 rounds, and at 30 to 68 cycles with peer frames on both
+       interlinks)
    * - The one-bank collision in HSR mode with port 0's head promoted: a
        credit returns in the cycle the victim frame is offered, the promoted
        head wins by age and the victim leaves at L + 41.

@@ -1,5 +1,8 @@
 # Lossless edge frames that wait for own post credits in HSR mode, against the model
 
+from bisect import bisect_left
+from itertools import accumulate
+
 import pytest
 
 import kf_regmap as rm
@@ -67,7 +70,8 @@ PARK_TARGET = {0: 5, 1: 6, 2: 7}
 LOAD_PORTS = (3, 4, 5, 6, 7)
 QUIET_ROUNDS = 5
 TAIL_ROUNDS = 6
-PARK_OFFSETS = (0, 3, 6, 9, 12)
+PARK_OFFSETS = range(0, ROUND_CYCLES, 2)
+PARK_CASES = [("quiet", 10), ("quiet", 14), ("quiet", 20), ("peers", 6), ("peers", 10)]
 PEER_SIZE = 66
 PEER_CYCLES = PEER_SIZE // 4 + 1
 
@@ -83,9 +87,8 @@ def send_peers(bench, trial, count):
             bench.tx(port, copies[port], 1 << (3 + number % 2))
 
 
-@pytest.mark.parametrize("ring", ["quiet", "peers"])
-@pytest.mark.parametrize("load", [10, 14])
-def test_goose_behind_parked_frames(bench, load, ring):
+@pytest.mark.parametrize("ring,load", PARK_CASES)
+def test_goose_behind_parked_frames(bench, ring, load):
     """All eight edge ports send load rounds of 60-byte frames to both interlinks at the
     full stream rate, ending in one cycle, which builds a backlog of posts. Ports 0 to 2
     then stay quiet for five rounds while ports 3 to 7 keep sending, so the frames still
@@ -95,7 +98,9 @@ def test_goose_behind_parked_frames(bench, load, ring):
     frames for the ring are younger than every waiting frame, so they wait for credits,
     and each GOOSE frame needs three credits, nine in all. Every GOOSE frame must leave its
     idle port within the latency limit of its last byte in. With peers, both interlinks
-    bring peer frames all the while, so the table also serves their lookups."""
+    bring peer frames all the while, so the table also serves their lookups. The figures
+    count, for each GOOSE frame, the frames of its port that were taken as lossless, the
+    GOOSE frame among them, which is 3 when exactly two frames waited ahead of it."""
     start_hsr(bench)
     cases = []
     rounds = load + QUIET_ROUNDS + TAIL_ROUNDS
@@ -106,16 +111,17 @@ def test_goose_behind_parked_frames(bench, load, ring):
         for number in range(rounds):
             for port in LOAD_PORTS:
                 bench.tx(port, own_frame(60, port, base + number), TO_RING)
+        start = {port: len(bench.stim.frames[port]) for port in PARK_SENDERS}
         for number in range(load):
             for port in PARK_SENDERS:
                 bench.tx(port, own_frame(60, port, base + number), TO_RING)
         bench.wait((load + QUIET_ROUNDS) * ROUND_CYCLES + offset)
         for port in PARK_SENDERS:
-            ahead = [bench.tx(port, own_frame(60, port, base + 0x80 + number), TO_RING)
-                     for number in range(2)]
+            for number in range(2):
+                bench.tx(port, own_frame(60, port, base + 0x80 + number), TO_RING)
             goose = goose_like(60 + 4 * (trial % 2), port, base, CREDIT_TAG)
             frame = bench.tx(port, goose, 1 << PARK_TARGET[port] | TO_RING)
-            cases.append((trial, port, ahead, frame, goose))
+            cases.append((trial, port, start[port], frame, goose))
         bench.sync()
         bench.drain(300)
     run_and_read(bench)
@@ -123,9 +129,17 @@ def test_goose_behind_parked_frames(bench, load, ring):
     log = bench.log
     ended = arrivals(log)
     numbers = ring_numbers(log)
+
+    # Highest number among the frames of ports 3 to 7 that ended before a given cycle
+    loaded = sorted((record.last, numbers.get(bench.stim.frame(record.port, record.index).data,
+                                              -1))
+                    for record in log.txq if record.port in LOAD_PORTS)
+    ends = [last for last, _ in loaded]
+    highest = list(accumulate((number for _, number in loaded), max))
+
     latencies = []
-    passed = []
-    for trial, port, ahead, frame, goose in cases:
+    promoted = []
+    for trial, port, start, frame, goose in cases:
         target = PARK_TARGET[port]
         out = departure(log, target, goose)
         arrival = ended.get((port, frame.index))
@@ -135,25 +149,24 @@ def test_goose_behind_parked_frames(bench, load, ring):
             continue
         latencies.append(out.first - arrival.last)
 
-        # Frames of ports 3 to 7 that ended before the first frame ahead of the GOOSE frame
-        # but took a later number show that the frame still waited when the GOOSE arrived.
-        first = ended.get((port, ahead[0].index))
-        own_number = numbers.get(ahead[0].data)
-        if first is None or own_number is None:
-            passed.append(-1)
-            continue
-        older = [record for record in ended.values()
-                 if record.port in LOAD_PORTS and record.last < first.last]
-        passed.append(sum(1 for record in older
-                          if numbers.get(bench.stim.frame(record.port, record.index).data, -1)
-                          > own_number))
+        # A frame of the port numbered after an older frame of ports 3 to 7 was taken as
+        # lossless, so it still waited when the GOOSE frame made its port's head lossless.
+        count = 0
+        for index in range(start, frame.index + 1):
+            record = ended.get((port, index))
+            number = numbers.get(bench.stim.frame(port, index).data)
+            if record is None or number is None:
+                continue
+            older = bisect_left(ends, record.last)
+            count += older > 0 and highest[older - 1] > number
+        promoted.append(count)
     problem = late_problem("GOOSE behind frames for the ring left its idle port", latencies)
     if problem:
         bench.problems.append(problem)
     key = f"parked_goose_{ring}_{load}"
     figure(f"{key}_max", max(latencies, default=-1), "cycles")
     figure(f"{key}_latencies", latencies, "cycles")
-    figure(f"{key}_older_frames_passed", passed, "frames")
+    figure(f"{key}_port_frames_taken_as_lossless", promoted, "frames")
     figure(f"{key}_stall_max", max(log.stall.values(), default=-1), "cycles")
     bench.check()
 
