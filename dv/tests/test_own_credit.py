@@ -92,9 +92,9 @@ def test_goose_behind_parked_frames(bench, ring, load):
     """All eight edge ports send load rounds of 60-byte frames to both interlinks at the
     full stream rate, ending in one cycle, which builds a backlog of posts. Ports 0 to 2
     then stay quiet for five rounds while ports 3 to 7 keep sending, so the frames still
-    waiting for credits are those of ports 3 to 7 alone. At 0 to 12 cycles into the next
-    round, ports 0, 1 and 2 each send two 60-byte frames for the ring and a GOOSE frame to the
-    ring and to idle port 5, 6 or 7, the three GOOSE frames ending in one cycle. Their
+    waiting for credits are those of ports 3 to 7 alone. At 0 to 14 cycles into the next
+    round, ports 0, 1 and 2 each send two 60-byte frames for the ring and a GOOSE frame
+    to the ring and to idle port 5, 6 or 7, the three GOOSE frames ending in one cycle. Their
     frames for the ring are younger than every waiting frame, so they wait for credits,
     and each GOOSE frame needs three credits, nine in all. Every GOOSE frame must leave its
     idle port within the latency limit of its last byte in. With peers, both interlinks
@@ -210,7 +210,7 @@ def test_goose_behind_full_park(bench, lossless_rounds):
         for number in range(FILL_ROUNDS):
             bench.tx(0, own_frame(60, 0, base + number), TO_RING)
         goose = goose_like(60 + 4 * (trial % 2), 0, base, CREDIT_TAG)
-        cases.append((trial, offset, bench.tx(0, goose, 1 << FULL_TARGET), goose))
+        cases.append((trial, bench.tx(0, goose, 1 << FULL_TARGET), goose))
         bench.sync()
         bench.drain(300)
     run_and_read(bench)
@@ -220,7 +220,7 @@ def test_goose_behind_full_park(bench, lossless_rounds):
     latencies = []
     held = []
     from_unheld = []
-    for trial, offset, frame, goose in cases:
+    for trial, frame, goose in cases:
         out = departure(log, FULL_TARGET, goose)
         arrival = ended.get((0, frame.index))
         if out is None or arrival is None:
