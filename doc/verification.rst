@@ -98,7 +98,7 @@ Test plan
    * - ``test_path.py``
      - unicast at every size 60 to 1,524 bytes at line rate and full rate,
        forward masks, per-port settings sampled at the first beat, idle-port
-       lossless latency
+       lossless latency with ``line`` and with ``mac`` ingress pacing
    * - ``test_multicast.py``
      - multicast sweeps, broadcasts, GOOSE to all ports, one destination
        paused, a copy flushed on a disabled port
@@ -135,7 +135,10 @@ Test plan
        sent before the rounds set each port's bank by the alternation rule,
        and the test works out every first cell's bank from the cells each
        port has taken. Both run with ``line`` and with ``mac`` ingress
-       pacing. A lossless frame to a busy port must also leave ahead of any
+       pacing, and so do the idle-port, worst-case and busy-port latency
+       tests and the lossless arrival swept over a busy port's pick, whose
+       lossless frames otherwise come at ``line`` pacing or at the full AXI
+       rate. A lossless frame to a busy port must also leave ahead of any
        frame that its port took in a pick window opening more than 31 cycles
        after the lossless frame's last byte in, which is how the tests see the
        specification's eligibility bound at the ports
@@ -171,12 +174,14 @@ Test plan
        per interlink queue, since the specification leaves their order free
    * - ``test_pick.py``
      - target 4 on a busy port at 1 Gb/s and at full AXI rate with the
-       arrival swept over the end of the frame in progress, two lossless
+       arrival swept over the end of the frame in progress, the lossless
+       frame's MAC at the full rate and at ``mac`` pacing, two lossless
        classes before the pick, the pick meeting a pause rise, a port
        disable and a reset, a lossless class released against the opening
        of the 8-byte window, ``TX_EN`` set around the cycle of a take
    * - ``test_latency_random.py``
-     - target 4 on random rounds on fixed seeds: lossless frames of every
+     - target 4 on random rounds on fixed seeds, the first seed of every
+       scenario also with ``mac`` ingress pacing: lossless frames of every
        size ending together toward idle and busy ports, their last cells in
        one bank or spread, multicast GOOSE, both copies of redundant frames,
        best-effort load before and after them, pause on best-effort
@@ -212,7 +217,9 @@ Test plan
        tags of a GOOSE frame from an interlink, while nine lossless frames
        for the other idle ports arrive one a cycle around it or are released
        from pause in one cycle, swept over the timing, so that their word 0
-       reads meet its word 1 read
+       reads meet its word 1 read. Both run with the ingress MACs at the
+       full AXI rate and at ``mac`` pacing, with the timing moved so that
+       the last beats meet the same cycles
    * - ``test_cell_boundary.py``
      - a pausing GOOSE frame that fills one cell exactly and ends with a
        ``tkeep`` 0 beat or is cut by a start bit, with its pair one cell
@@ -231,7 +238,8 @@ Test plan
        words and byte strobes
    * - ``test_mixed_rate.py``
      - egress MACs at 1 Gb/s and at the full AXI rate on different ports, on
-       fixed seeds. Each round ends up to ten lossless frames in one cycle,
+       fixed seeds, one run also with ``mac`` ingress pacing. Each round ends
+       up to ten lossless frames in one cycle,
        on idle full-rate ports (nine of them against one busy 1 Gb/s port in
        two runs), on multicast groups and on busy 1 Gb/s ports in mid-frame,
        with best-effort load and multicast on every port, pause on
@@ -255,7 +263,8 @@ Test plan
        port, at 1 Gb/s or at the full AXI rate from its second frame on,
        takes a best-effort frame while nine full-rate ports read lossless
        frames, and a GOOSE frame follows it. Checks are the gap check,
-       target 4 and, at the full rate, the frame's line time
+       target 4 and, at the full rate, the frame's line time. The tests with
+       idle ports run with ``line`` and with ``mac`` ingress pacing
    * - ``test_mode.py``
      - ``RED_CTRL.MODE`` written in each cycle of the passage of edge frames
        and redundant copies, for all six changes, with and without the
@@ -270,7 +279,8 @@ Test plan
        three seeds in HSR, in PRP and with six mode changes, while a short
        tick expires entries. The same load runs with the table filled to
        3,072 live entries. Further cases are short frames at the full stream
-       rate, a GOOSE frame behind frames that wait for a post credit, every
+       rate, a GOOSE frame behind frames that wait for a post credit (at 12
+       rounds also with ``line`` and ``mac`` pacing), every
        way a frame that could post can end (errors, ``RX_EN``,
        ``FWD_MASK``, admission, hold-off, full interlink queues) followed by
        more posts than credits, reset while posts wait, and

@@ -427,21 +427,25 @@ class Bench:
             renumbered[port] = records
         return renumbered
 
-    def check_no_stall(self):
+    def check_no_stall(self, ports=range(rm.NUM_PORTS)):
         """At 1 Gb/s pacing o_rx_tready never falls after init."""
-        stalls = {port: cycles for port, cycles in self.log.stall.items() if cycles}
+        stalls = {port: cycles for port, cycles in self.log.stall.items()
+                  if cycles and port in ports}
         if len(self.log.stall) != rm.NUM_PORTS:
             self.problems.append(f"stall lines for {len(self.log.stall)} ports")
         if stalls:
             self.problems.append(Miss("stall", f"ingress stalled at line rate: {stalls}"))
 
-    def check_pacing(self, pacing):
+    def check_pacing(self, pacing, ports=range(rm.NUM_PORTS)):
         """At mac pacing, no stall and every last beat where the pacing puts it, so that a
-        mac set which ran at another pace is never taken for one."""
+        mac set which ran at another pace is never taken for one. ports are those that the
+        set paces."""
         if PACINGS[pacing][0] != "mac":
             return
-        self.check_no_stall()
+        self.check_no_stall(ports)
         for record in self.log.txq:
+            if record.port not in ports:
+                continue
             # A stall pushes the beats back and is reported on its own
             if self.log.stall.get(record.port):
                 continue

@@ -10,7 +10,7 @@ from scapy.all import Raw
 import frames
 import kf_regmap as rm
 import kftm_sim as sim
-from conftest import Bench, Miss
+from conftest import PACINGS, Bench, Miss
 from test_targets import LATENCY_LIMIT, figure, goose_like, sent_frames
 
 MODES = ["prp", "hsr"]
@@ -601,17 +601,18 @@ def test_expiry_boundary(aging, mode, setting):
 
 # A lossless frame ending while a best-effort copy waits for its table slot
 
+@pytest.mark.parametrize("pacing", ["full", "mac"])
 @pytest.mark.parametrize("mode", MODES)
-def test_lossless_passes_waiting_lookup(bench, mode):
+def test_lossless_passes_waiting_lookup(bench, mode, pacing):
     # A best-effort copy on interlink A and a GOOSE frame on edge port 0 start together, the
     # GOOSE frame 2 to 14 bytes longer, so its descriptor reaches the pipeline in the cycles
     # in which the copy's lookup may still wait for a table slot. The GOOSE frame goes to idle
     # port 5 within the latency limit. That it enters the pipeline ahead of the waiting copy
-    # is checked by the frame pipeline's assertions, not here.
+    # is checked by the frame pipeline's assertions, not here. The pacing sets the ingress MACs.
     tag = 0x780
     bench.cfg(rm.RED_CTRL, MODE_VALUE[mode])
     bench.cfg(rm.HOLDOFF, 0)
-    bench.pace_all("full")
+    bench.pace_all(PACINGS[pacing][0])
     bench.wait(400)
     cases = []
     for number in range(28):
@@ -628,6 +629,7 @@ def test_lossless_passes_waiting_lookup(bench, mode):
         bench.drain(100)
     bench.settle()
     bench.run()
+    bench.check_pacing(pacing)
 
     out = sent_frames(bench.log, 5)
     latencies = []
@@ -641,8 +643,9 @@ def test_lossless_passes_waiting_lookup(bench, mode):
     if worst > LATENCY_LIMIT:
         bench.problems.append(Miss("latency", f"GOOSE latency up to {worst} cycles behind "
                                               f"waiting lookups"))
-    figure(f"ddt_lossless_beside_lookup_{mode}_max", worst, "cycles")
-    figure(f"ddt_lossless_beside_lookup_{mode}_min", min(latencies, default=-1), "cycles")
+    name = f"ddt_lossless_beside_lookup_{mode}" + ("" if pacing == "full" else f"_{pacing}")
+    figure(f"{name}_max", worst, "cycles")
+    figure(f"{name}_min", min(latencies, default=-1), "cycles")
     bench.finish()
 
 

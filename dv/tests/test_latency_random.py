@@ -58,11 +58,14 @@ def last_beat_cycle(before, size, pacing="line"):
     return -(-(span + tail) // SUBCYCLES)
 
 
-def fill_for(target, size):
+def fill_for(target, size, pacing="line"):
     """Wire bytes (frame plus overhead) ahead of a frame of size bytes that put its last beat
     exactly in cycle target."""
-    beats = -(-size // BEAT_BYTES)
-    tail = BYTE_SUBCYCLES * (size + WIRE_OVERHEAD) * (beats - 1) // beats
+    if PACINGS[pacing][0] == "mac":
+        tail = BYTE_SUBCYCLES * (size + PREAMBLE_FCS)
+    else:
+        beats = -(-size // BEAT_BYTES)
+        tail = BYTE_SUBCYCLES * (size + WIRE_OVERHEAD) * (beats - 1) // beats
     fill = (SUBCYCLES * target - tail) // BYTE_SUBCYCLES
     assert fill >= 0 and -(-(BYTE_SUBCYCLES * fill + tail) // SUBCYCLES) == target
     return fill
@@ -271,8 +274,8 @@ class Builder:
         for plan in plans:
             plan.offset = rng.randint(-3, 3) if jitter else 0
         least_fill = 2 * 129 + 2 * WIRE_OVERHEAD
-        slot = max(last_beat_cycle([least_fill - WIRE_OVERHEAD], plan.size) - plan.offset
-                   for plan in plans)
+        slot = max(last_beat_cycle([least_fill - WIRE_OVERHEAD], plan.size, self.pacing)
+                   - plan.offset for plan in plans)
         target = slot + 4 + rng.randint(0, 60)
 
         # Best-effort backlog of the busy ports, so they are sending at the target cycle
@@ -300,7 +303,7 @@ class Builder:
             if not sinks or rng.random() < 0.3:
                 continue
             size = self.size_of(band)
-            while last_beat_cycle([least_fill - WIRE_OVERHEAD], size) > target:
+            while last_beat_cycle([least_fill - WIRE_OVERHEAD], size, self.pacing) > target:
                 size = rng.randint(MIN_STREAM, size)
             data = self.best_effort(port, size, mode)
             self.plan_port(sequences, port, target, data, 1 << rng.choice(sinks), one_bank,
@@ -332,7 +335,7 @@ class Builder:
         """Fillers ahead of data on port so that its last beat falls in cycle end, and its
         last cell in bank when bank is given."""
         rng = self.rng
-        wire = fill_for(end, len(data))
+        wire = fill_for(end, len(data), self.pacing)
         parity = None
         if bank is not None:
             # Port p takes its first cell after reset from bank p mod 2, and consecutive
@@ -344,7 +347,7 @@ class Builder:
         elapsed = []
         for size in sizes:
             data_be = self.best_effort(port, size, mode)
-            ends_at = last_beat_cycle(elapsed, size)
+            ends_at = last_beat_cycle(elapsed, size, self.pacing)
             elapsed.append(size)
             # A filler may go to an idle port when it should have left well before the
             # lossless frames are in
@@ -451,13 +454,15 @@ class Builder:
                 bench.rd(rm.RED_CTRL)
 
 
-def run_rounds(bench, scenario, seed):
+def run_rounds(bench, scenario, seed, pacing="line"):
+    # The pacing sets only the ingress MACs
     mode, one_bank = SCENARIOS[scenario]
     rng = random.Random(0x4A00 + 16 * seed + list(SCENARIOS).index(scenario))
     builder = Builder(bench, rng, mode, one_bank)
+    builder.pacing = pacing
     bench.cfg(rm.HOLDOFF, 0)
     bench.cfg(rm.RED_CTRL, mode if mode is not None else rm.MODE_PRP)
-    bench.pace_all("line")
+    bench.pace_all(PACINGS[pacing][0])
     bench.wait(400)
     for number in range(ROUNDS):
         builder.round(number)
@@ -465,6 +470,7 @@ def run_rounds(bench, scenario, seed):
     bench.drain()
     read_counters(bench, builder)
     bench.run(keep_errors=True)
+    bench.check_pacing(pacing)
     return builder
 
 
@@ -627,11 +633,17 @@ def check_rounds(bench, builder, name, eligible=False):
     figure(f"target4_{name}_cycles", log.done, "cycles")
 
 
-@pytest.mark.parametrize("seed", SEEDS)
-@pytest.mark.parametrize("scenario", SCENARIOS)
-def test_lossless_latency_random(bench, scenario, seed):
-    builder = run_rounds(bench, scenario, seed)
-    check_rounds(bench, builder, f"random_{scenario}_{seed}")
+# Every scenario at line pacing on each seed, and at mac pacing on the first seed
+RANDOM_RUNS = ([pytest.param(scenario, seed, "line", id=f"{scenario}-{seed}")
+                for scenario in SCENARIOS for seed in SEEDS]
+               + [pytest.param(scenario, SEEDS[0], "mac", id=f"{scenario}-{SEEDS[0]}-mac")
+                  for scenario in SCENARIOS])
+
+
+@pytest.mark.parametrize("scenario,seed,pacing", RANDOM_RUNS)
+def test_lossless_latency_random(bench, scenario, seed, pacing):
+    builder = run_rounds(bench, scenario, seed, pacing)
+    check_rounds(bench, builder, lock_step_name(f"random_{scenario}_{seed}", pacing))
     check_drop_dup(bench, builder)
     bench.finish()
 

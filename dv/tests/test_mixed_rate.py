@@ -8,6 +8,7 @@ import pytest
 import frames
 import kf_regmap as rm
 import kftm_sim as sim
+from conftest import PACINGS
 from test_latency_random import (BEST_EFFORT_PRIOS, MAX_UNTAGGED, WIRE_OVERHEAD, Builder, Lossless, Round, Sending,
                                  check_drop_dup, check_rounds, last_beat_cycle, read_counters)
 from test_targets import CTRL, NEVER, figure, goose_like
@@ -143,8 +144,8 @@ class MixedBuilder(Builder):
         for plan in plans:
             plan.offset = rng.randint(-3, 3) if jitter else 0
         least_fill = 2 * 129 + 2 * WIRE_OVERHEAD
-        slot = max(last_beat_cycle([least_fill - WIRE_OVERHEAD], plan.size) - plan.offset
-                   for plan in plans)
+        slot = max(last_beat_cycle([least_fill - WIRE_OVERHEAD], plan.size, self.pacing)
+                   - plan.offset for plan in plans)
         target = slot + 4 + rng.randint(0, 60)
 
         fall, rise = self.backlog(busy, target, with_pause=True)
@@ -248,10 +249,12 @@ class MixedBuilder(Builder):
         return fall, rise
 
 
-def setup(bench, rng, mode, line_count, edits=True):
+def setup(bench, rng, mode, line_count, edits=True, pacing="line"):
+    # The pacing sets only the ingress MACs
     count = line_count or rng.randint(3, 5)
     line_ports = sorted(rng.sample(range(rm.NUM_PORTS), count))
     builder = MixedBuilder(bench, rng, mode, line_ports)
+    builder.pacing = pacing
     bench.cfg(rm.HOLDOFF, 0)
     bench.cfg(rm.RED_CTRL, mode)
     if edits:
@@ -259,7 +262,7 @@ def setup(bench, rng, mode, line_count, edits=True):
             vlan = rng.choice((rm.VLAN_TAG, rm.VLAN_STRIP, rm.VLAN_KEEP))
             remark = rm.PCP_REMARK if rng.random() < 0.5 else 0
             bench.port_cfg(port, rm.PORT_CTRL, CTRL | vlan << rm.VLAN_SHIFT | remark)
-    bench.pace_all("line")
+    bench.pace_all(PACINGS[pacing][0])
     for port in range(rm.NUM_PORTS):
         bench.stim.ready(port, "line" if port in line_ports else "on")
     bench.wait(400)
@@ -324,25 +327,32 @@ def continuity_checks(bench, builder, name):
     figure(f"continuity_{name}_together_max", together, "frames")
 
 
-@pytest.mark.parametrize("run", RUNS)
-def test_mixed_rate_random(bench, run):
+# Every run at line ingress pacing, and one at mac pacing
+MIXED_RUNS = ([pytest.param(run, "line", id=run) for run in RUNS]
+              + [pytest.param("one-line-hsr-2", "mac", id="one-line-hsr-2-mac")])
+
+
+@pytest.mark.parametrize("run,pacing", MIXED_RUNS)
+def test_mixed_rate_random(bench, run, pacing):
     """Rounds of lossless frames ending together, toward idle ports whose MACs take a beat
     every cycle and toward busy ports whose MACs take beats at 1 Gb/s. The first round of a
     one-line run has nine 1,000- to 1,518-byte readers at the full rate against one busy
     1 Gb/s port."""
     line_count, seed, mode = RUNS[run]
     rng = random.Random(0x5D00 + seed)
-    builder = setup(bench, rng, mode, line_count)
+    builder = setup(bench, rng, mode, line_count, pacing=pacing)
     for number in range(ROUNDS):
         builder.mixed_round(number)
     bench.sync()
     bench.drain()
     read_counters(bench, builder)
     bench.run(keep_errors=True)
+    bench.check_pacing(pacing)
 
-    check_rounds(bench, builder, f"mixed_{run}")
+    name = run if pacing == "line" else f"{run}_{pacing}"
+    check_rounds(bench, builder, f"mixed_{name}")
     check_drop_dup(bench, builder)
-    continuity_checks(bench, builder, run)
+    continuity_checks(bench, builder, name)
     bench.finish()
 
 

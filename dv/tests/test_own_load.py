@@ -918,13 +918,13 @@ IDLE_PORT = 7
 @pytest.mark.parametrize("pace,rounds,mode", [("full", 1, "hsr"), ("full", 6, "hsr"),
                                               ("full", 9, "hsr"), ("full", 12, "hsr"),
                                               ("full", 30, "hsr"), ("line", 12, "hsr"),
-                                              ("full", 12, "prp")])
+                                              ("mac", 12, "hsr"), ("full", 12, "prp")])
 def test_lossless_behind_post_wait(bench, pace, rounds, mode, goose_dest):
     """Edge ports 0 to 6 send rounds of 60-byte frames to both interlinks,
     ending in one cycle, and port 0 then sends a GOOSE frame to idle port 7, or to port 7
     and both interlinks. At the full stream rate seven posts a round outrun the table, so
     from a few rounds on port 0's last frames for the ring wait for a post credit with the
-    GOOSE frame behind them. At line rate the credits always suffice. The GOOSE frame must
+    GOOSE frame behind them. At 1 Gb/s the credits always suffice. The GOOSE frame must
     leave idle port 7 within the latency limit. PRP mode, where nothing posts, is the case
     without credits. Thirty rounds leave more frames of port 0 waiting than the pipeline
     can hold beside the port."""
@@ -945,6 +945,7 @@ def test_lossless_behind_post_wait(bench, pace, rounds, mode, goose_dest):
         bench.drain(300)
     bench.settle()
     bench.run()
+    bench.check_pacing(pace)
 
     out = sent_frames(bench.log, IDLE_PORT)
     latencies = []

@@ -6,7 +6,7 @@ import pytest
 
 import frames
 import kf_regmap as rm
-from conftest import Miss
+from conftest import PACINGS, Miss
 
 SIZES = list(range(60, 1525))
 CHUNKS = 4
@@ -90,9 +90,12 @@ def test_forward_mask(bench):
     assert [len(expected[port]) for port in range(rm.NUM_PORTS)] == [6] * 8 + [0, 0]
 
 
-def test_lossless_latency_idle_ports(bench):
+@pytest.mark.parametrize("pacing", ["line", "mac"])
+def test_lossless_latency_idle_ports(bench, pacing):
     # A GOOSE frame leaves every idle egress port within 40 cycles of its last byte in.
+    # The pacing sets only the ingress MACs.
     bench.cfg(rm.HOLDOFF, 0)
+    bench.pace_all(PACINGS[pacing][0])
     sent = {}
     for source in (0, 4, 8, 9):
         for number, size in enumerate((98, 300, 1524)):
@@ -103,6 +106,7 @@ def test_lossless_latency_idle_ports(bench):
             bench.drain(200)
     bench.settle()
     bench.run()
+    bench.check_pacing(pacing)
     done = {(record.port, record.index): record.last for record in bench.log.txq}
     for record in bench.log.rx:
         if record.abort or record.data not in sent:

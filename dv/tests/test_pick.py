@@ -6,7 +6,7 @@ import pytest
 import frames
 import kf_regmap as rm
 import kftm_sim as sim
-from conftest import Miss
+from conftest import PACINGS, Miss
 from test_reset import check_first_access
 from test_targets import (CTRL, LATENCY_LIMIT, MAX_EGRESS_BYTES, figure, goose_like,
                           line_cycles, sent_frames)
@@ -104,23 +104,30 @@ def setup(bench):
 SWEEP_CHUNKS = 2
 
 
-def sweep_delays(pace):
+# Cycles from the queue command of the 64-byte GOOSE frame to its last beat in, at each
+# ingress pacing
+GOOSE_TAIL = {"full": 16, "mac": -(-(64 + 12) * BYTE_SUBCYCLES // SUBCYCLES)}
+
+
+def sweep_delays(pace, ingress):
     """Cycles from A's first beat out to the start of the GOOSE frame, so that its last
     beat lands from 90 cycles before A's end to a few cycles after it."""
-    end = A_SPAN[pace] - 16
+    end = A_SPAN[pace] - GOOSE_TAIL[ingress]
     return range(end - 90, end + 6)
 
 
+@pytest.mark.parametrize("ingress", ["full", "mac"])
 @pytest.mark.parametrize("chunk", range(SWEEP_CHUNKS))
 @pytest.mark.parametrize("pace", PACES)
-def test_lossless_behind_one_frame(bench, pace, chunk):
+def test_lossless_behind_one_frame(bench, pace, chunk, ingress):
     """Port 1 sends best-effort A with B queued. A GOOSE frame for port 1 ends at a point
     swept over the end of A. It must leave within 40 cycles plus one maximum-size frame at
     the MAC's pace, and once it was in 40 cycles before the port could pick after A, it must
-    leave ahead of B."""
+    leave ahead of B. ingress paces the GOOSE frame's MAC."""
     setup(bench)
+    bench.pace(LOSSLESS_SOURCE, PACINGS[ingress][0])
     rounds = []
-    for number, delay in enumerate(sweep_delays(pace)[chunk::SWEEP_CHUNKS]):
+    for number, delay in enumerate(sweep_delays(pace, ingress)[chunk::SWEEP_CHUNKS]):
         first, second = start_busy(bench, pace, number, 0xB00 + chunk, hold_model=False)
         bench.wait(delay)
         index = len(bench.stim.frames[LOSSLESS_SOURCE])
@@ -131,6 +138,7 @@ def test_lossless_behind_one_frame(bench, pace, chunk):
         bench.drain(100)
     bench.settle()
     bench.run()
+    bench.check_pacing(ingress, ports=(LOSSLESS_SOURCE,))
 
     log = bench.log
     limit = busy_limit(pace)
@@ -167,8 +175,10 @@ def test_lossless_behind_one_frame(bench, pace, chunk):
                                            f"before A's end, left after B"))
     if ordered < 10:
         bench.problems.append(f"only {ordered} rounds had the GOOSE in well before the pick")
-    figure(f"pick_{pace}{chunk}_wait_max", worst[0], "cycles")
-    figure(f"pick_{pace}{chunk}_wait_max_before_a_end", worst[1], "cycles")
+    name = f"pick_{pace}{chunk}" + ("" if ingress == "full" else f"_{ingress}")
+    figure(f"{name}_wait_max", worst[0], "cycles")
+    figure(f"{name}_wait_max_before_a_end", worst[1], "cycles")
+    figure(f"{name}_ordered_rounds", ordered, "rounds")
     figure(f"pick_{pace}_limit", limit, "cycles")
     bench.finish()
 
@@ -272,12 +282,15 @@ def test_pause_meets_pick(bench, pace):
 
 # TX_EN cleared while A is sent
 
+@pytest.mark.parametrize("ingress", ["full", "mac"])
 @pytest.mark.parametrize("pace", PACES)
-def test_disable_meets_pick(bench, pace):
+def test_disable_meets_pick(bench, pace, ingress):
     """PORT_CTRL of port 1 clears TX_EN while A is sent with B and GOOSE queued. A finishes,
     B and GOOSE are flushed and counted in TX_FLUSH, and the port sends again once TX_EN is
-    set. A GOOSE frame to the idle port after that must leave within 40 cycles."""
+    set. A GOOSE frame to the idle port after that must leave within 40 cycles. ingress
+    paces the GOOSE frames' MAC."""
     setup(bench)
+    bench.pace(LOSSLESS_SOURCE, PACINGS[ingress][0])
     rounds = []
     for number, share in enumerate((0.1, 0.5, 0.8)):
         first, second = start_busy(bench, pace, number, 0xB40)
@@ -302,17 +315,21 @@ def test_disable_meets_pick(bench, pace):
         rounds.append((share, first, after, write, index, late))
     bench.settle()
     bench.run()
+    bench.check_pacing(ingress, ports=(LOSSLESS_SOURCE,))
 
     log = bench.log
     out = {rx.data: rx for rx in sent_frames(log, PORT)}
+    idle_latency = -1
     for share, first, after, write, index, late in rounds:
         landed = log.apb[write].cycle
         arrival = log.completed(LOSSLESS_SOURCE, index)
         if after not in out or late not in out or arrival is None:
             bench.problems.append(f"share {share}: no frame sent after TX_EN was set again")
-        elif out[late].first - arrival.last > LATENCY_LIMIT:
-            bench.problems.append(Miss("latency", f"share {share}: GOOSE to the idle port took "
-                                       f"{out[late].first - arrival.last} cycles"))
+        else:
+            idle_latency = max(idle_latency, out[late].first - arrival.last)
+            if out[late].first - arrival.last > LATENCY_LIMIT:
+                bench.problems.append(Miss("latency", f"share {share}: GOOSE to the idle port "
+                                           f"took {out[late].first - arrival.last} cycles"))
         if first not in out or out[first].last <= landed:
             bench.problems.append(f"share {share}: A not being sent when TX_EN was cleared at "
                                   f"{landed}")
@@ -323,6 +340,8 @@ def test_disable_meets_pick(bench, pace):
                                   f"pick after A")
     if bench.model.counters[PORT]["TX_FLUSH"] != 2 * len(rounds):
         bench.problems.append(f"model flushes {bench.model.counters[PORT]['TX_FLUSH']}")
+    name = f"pick_disable_{pace}" + ("" if ingress == "full" else f"_{ingress}")
+    figure(f"{name}_idle_latency_max", idle_latency, "cycles")
     bench.finish(strict_ports=(PORT,))
 
 

@@ -3,9 +3,11 @@
 import re
 from collections import defaultdict
 
+import pytest
+
 import frames
 import kf_regmap as rm
-from conftest import Miss
+from conftest import PACINGS, Miss
 from test_latency_random import MAX_UNTAGGED
 from test_targets import (BUSY_LINE_LIMIT, CTRL, LATENCY_LIMIT, cells, figure, first_cell_banks,
                           goose_like, line_cycles)
@@ -80,10 +82,12 @@ class Sender:
 # offset against those picks. Every egress MAC runs at 1 Gb/s.
 
 def collision_run(bench, sender, name, busy, backlog_size, offsets, start, queue_round,
-                  held_round=None):
+                  held_round=None, pacing="line"):
     """queue_round(number, delay) queues the round's traffic once the busy ports start and
     returns its lossless frames as (ingress port, index, data, egress port). held_round
-    queues and returns frames of the round before they start."""
+    queues and returns frames of the round before they start. pacing is that of line_setup."""
+    if pacing != "line":
+        name += f"_{pacing}"
     feeders = {port: (port + 1) % rm.NUM_PORTS for port in busy}
     bench.wait(400)
     rounds = []
@@ -109,6 +113,7 @@ def collision_run(bench, sender, name, busy, backlog_size, offsets, start, queue
         bench.drain(100)
     bench.settle()
     bench.run(keep_errors=True)
+    bench.check_pacing(pacing)
 
     log = bench.log
     tails = Tails(log)
@@ -164,9 +169,13 @@ def check_banks(bench, rounds, bank_of_round):
                                   f"not {bank_of_round(number)}")
 
 
-def line_setup(bench):
+# Ingress pacing of the collision tests. The egress MACs run at 1 Gb/s in both.
+COLLISION_PACINGS = ["line", "mac"]
+
+
+def line_setup(bench, pacing="line"):
     bench.cfg(rm.HOLDOFF, 0)
-    bench.pace_all("line")
+    bench.pace_all(PACINGS[pacing][0])
     for port in range(rm.NUM_PORTS):
         bench.stim.ready(port, "line")
 
@@ -181,9 +190,10 @@ STRIP_GOOSE = 100
 STRIPPED = 10
 
 
-def test_strip_start_idle_port(bench):
+@pytest.mark.parametrize("pacing", COLLISION_PACINGS)
+def test_strip_start_idle_port(bench, pacing):
     sender = Sender(bench)
-    line_setup(bench)
+    line_setup(bench, pacing)
     bench.cfg(rm.RED_CTRL, rm.MODE_HSR)
     bench.port_cfg(0, rm.PORT_CTRL, CTRL | rm.VLAN_STRIP << rm.VLAN_SHIFT)
 
@@ -193,7 +203,7 @@ def test_strip_start_idle_port(bench):
         return [(rm.NUM_EDGE, sender.tx(rm.NUM_EDGE, data, 1 << 0), data, 0)]
 
     rounds = collision_run(bench, sender, "strip_start", STRIP_BUSY, STRIP_SIZE,
-                           sweep(line_cycles(STRIP_SIZE)), 94, queue_round)
+                           sweep(line_cycles(STRIP_SIZE)), 94, queue_round, pacing=pacing)
 
     # Both tags stripped ahead of the body
     tails = Tails(bench.log)
@@ -220,9 +230,10 @@ def strip_frame(number):
     return frames.with_hsr(inner, number + 1, 0xA)
 
 
-def test_strip_start_one_bank(bench):
+@pytest.mark.parametrize("pacing", COLLISION_PACINGS)
+def test_strip_start_one_bank(bench, pacing):
     sender = Sender(bench)
-    line_setup(bench)
+    line_setup(bench, pacing)
     bench.cfg(rm.RED_CTRL, rm.MODE_HSR)
     bench.port_cfg(0, rm.PORT_CTRL, CTRL | rm.VLAN_STRIP << rm.VLAN_SHIFT)
     sender.steer(range(rm.NUM_PORTS), 0, 0xB20, 1)
@@ -241,7 +252,7 @@ def test_strip_start_one_bank(bench):
         return lossless
 
     rounds = collision_run(bench, sender, "strip_one_bank", STRIP_ONE_BANK_BUSY, STRIP_SIZE,
-                           sweep(line_cycles(STRIP_SIZE)), 94, queue_round)
+                           sweep(line_cycles(STRIP_SIZE)), 94, queue_round, pacing=pacing)
     check_banks(bench, rounds, lambda number: number % 2)
     tails = Tails(bench.log)
     for offset, _, lossless in rounds:
@@ -262,9 +273,10 @@ HELD_BACKLOG = 130
 HELD_DESTINATIONS = {port: (port + 1) % rm.NUM_PORTS for port in range(rm.NUM_PORTS)}
 
 
-def test_held_word_one_bank(bench):
+@pytest.mark.parametrize("pacing", COLLISION_PACINGS)
+def test_held_word_one_bank(bench, pacing):
     sender = Sender(bench)
-    line_setup(bench)
+    line_setup(bench, pacing)
 
     # Backlog frames take two cells, so only the GOOSE frame moves a port's bank, and every
     # first cell of round n is in bank n mod 2
@@ -280,7 +292,7 @@ def test_held_word_one_bank(bench):
         return lossless
 
     rounds = collision_run(bench, sender, "held_word", HELD_BUSY, HELD_BACKLOG,
-                           sweep(line_cycles(HELD_BACKLOG), 2), 94, queue_round)
+                           sweep(line_cycles(HELD_BACKLOG), 2), 94, queue_round, pacing=pacing)
     check_banks(bench, rounds, lambda number: number % 2)
     bench.finish()
 
@@ -295,9 +307,10 @@ KEPT_SIZE = 65
 KEPT_IDLE_SENDER = 2
 
 
-def test_kept_bank_writes(bench):
+@pytest.mark.parametrize("pacing", COLLISION_PACINGS)
+def test_kept_bank_writes(bench, pacing):
     sender = Sender(bench)
-    line_setup(bench)
+    line_setup(bench, pacing)
 
     # The busy ports hold their first backlog frames when the GOOSE frames are queued, so
     # all eight take them at their first pick after they start
@@ -325,7 +338,8 @@ def test_kept_bank_writes(bench):
         return lossless
 
     rounds = collision_run(bench, sender, "kept_bank", KEPT_BUSY, KEPT_SIZE,
-                           range(0, 2 * line_cycles(KEPT_SIZE), 2), 0, queue_round, held_round)
+                           range(0, 2 * line_cycles(KEPT_SIZE), 2), 0, queue_round, held_round,
+                           pacing)
     check_banks(bench, rounds, lambda number: 0)
 
     # The busy ports take their GOOSE frames together
@@ -336,7 +350,8 @@ def test_kept_bank_writes(bench):
                   if dest in KEPT_BUSY and tails.get(dest, data)]
         if len(starts) == len(KEPT_BUSY):
             spread = max(spread, max(starts) - min(starts))
-    figure("read_review_kept_bank_busy_first_beat_spread", spread, "cycles")
+    name = "read_review_kept_bank" + ("" if pacing == "line" else f"_{pacing}")
+    figure(f"{name}_busy_first_beat_spread", spread, "cycles")
     if spread > len(KEPT_BUSY) + 8:
         bench.problems.append(f"busy GOOSE first beats {spread} cycles apart, not one pick")
     bench.check_no_stall()

@@ -6,7 +6,8 @@ import pytest
 
 import frames
 import kf_regmap as rm
-from conftest import Miss
+from conftest import PACINGS, Miss
+from test_latency_random import last_beat_cycle
 from test_read_review import Tails, gaps, strip_frame
 from test_targets import CTRL, LATENCY_LIMIT, figure, goose_like, sent_frames
 
@@ -36,11 +37,11 @@ ARRIVAL_OFFSETS = range(-4, 41)
 RELEASE_DELAYS = range(0, 61)
 
 
-def setup(bench, strip, others_ready):
+def setup(bench, strip, others_ready, pacing="full"):
     bench.cfg(rm.RED_CTRL, rm.MODE_HSR)
     bench.cfg(rm.HOLDOFF, 0)
     bench.port_cfg(X_PORT, rm.PORT_CTRL, CTRL | STRIPS[strip][1] << rm.VLAN_SHIFT)
-    bench.pace_all("full")
+    bench.pace_all(PACINGS[pacing][0])
     for port in range(rm.NUM_PORTS):
         bench.stim.ready(port, "line" if port == X_PORT else others_ready)
     bench.wait(400)
@@ -105,17 +106,28 @@ def x_checks(bench, name, strip, rounds):
     return latency, by_round
 
 
-# Nine GOOSE frames end one a cycle from the offset on, against X's last beat, so their
-# start reads meet X's word reads at some offset
+def tail(size, pacing):
+    """Cycles from a frame's first beat slot on a free ingress line to its last beat."""
+    if pacing == "mac":
+        return last_beat_cycle([], size, pacing)
+    return BEATS[size]
 
-@pytest.mark.parametrize("others_ready", ["line", "on"])
-@pytest.mark.parametrize("strip", STRIPS)
-def test_start_reads_meet_word_one(bench, strip, others_ready):
-    setup(bench, strip, others_ready)
+
+# Nine GOOSE frames end one a cycle from the offset on, against X's last beat, so their
+# start reads meet X's word reads at some offset. The pacing sets the ingress MACs.
+MEET_RUNS = ([pytest.param(strip, ready, "full", id=f"{strip}-{ready}")
+              for ready in ("line", "on") for strip in STRIPS]
+             + [pytest.param(strip, ready, "mac", id=f"{strip}-{ready}-mac")
+                for ready in ("line", "on") for strip in STRIPS])
+
+
+@pytest.mark.parametrize("strip,others_ready,pacing", MEET_RUNS)
+def test_start_reads_meet_word_one(bench, strip, others_ready, pacing):
+    setup(bench, strip, others_ready, pacing)
     rounds = []
     for number, offset in enumerate(ARRIVAL_OFFSETS):
         index, data = queue_x(bench, strip, number)
-        bench.wait(offset + BEATS[X_SIZE] - BEATS[OTHER_SIZE])
+        bench.wait(offset + tail(X_SIZE, pacing) - tail(OTHER_SIZE, pacing))
         others = []
         for source, dest in OTHERS.items():
             others.append(len(bench.stim.frames[source]))
@@ -126,6 +138,7 @@ def test_start_reads_meet_word_one(bench, strip, others_ready):
         bench.drain(150)
     bench.settle()
     bench.run(keep_errors=True)
+    bench.check_pacing(pacing)
 
     # The nine frames end one a cycle from the offset on
     log = bench.log
@@ -138,7 +151,7 @@ def test_start_reads_meet_word_one(bench, strip, others_ready):
         found = [end.last - arrival.last for end in ends]
         if found != list(range(offset, offset + len(OTHERS))):
             bench.problems.append(f"offset {offset}: last beats at {found} against X")
-    name = f"start_reads_{strip}_{others_ready}"
+    name = f"start_reads_{strip}_{others_ready}" + ("" if pacing == "full" else f"_{pacing}")
     x_checks(bench, name, strip, rounds)
 
     # First beats of the nine against X's first beat out, to show where the reads met
@@ -156,14 +169,14 @@ def test_start_reads_meet_word_one(bench, strip, others_ready):
 
 
 # Each other port holds an SV frame paused on priority 5, and all nine are released in one
-# cycle, swept over port 7's pick of X
+# cycle, swept over port 7's pick of X. The sweep follows X's last beat at each pacing.
 
-@pytest.mark.parametrize("others_ready", ["line", "on"])
-@pytest.mark.parametrize("strip", STRIPS)
-def test_start_reads_pause_release(bench, strip, others_ready):
-    setup(bench, strip, others_ready)
+@pytest.mark.parametrize("strip,others_ready,pacing", MEET_RUNS)
+def test_start_reads_pause_release(bench, strip, others_ready, pacing):
+    setup(bench, strip, others_ready, pacing)
     paused = sorted(OTHERS.values())
     rounds = []
+    later = tail(X_SIZE, pacing) - tail(X_SIZE, "full")
     for number, delay in enumerate(RELEASE_DELAYS):
         bench.pause_together([(port, 1 << SV_PRIO) for port in paused])
         for source, dest in OTHERS.items():
@@ -172,17 +185,19 @@ def test_start_reads_pause_release(bench, strip, others_ready):
         bench.sync()
         bench.wait(100)
         index, data = queue_x(bench, strip, number)
-        bench.pause_later([(port, 0) for port in paused], delay)
+        bench.pause_later([(port, 0) for port in paused], delay + later)
         rounds.append((delay, index, data, None))
         bench.sync()
         bench.drain(150)
     bench.settle()
     bench.run(keep_errors=True)
+    bench.check_pacing(pacing)
 
     # Release against X's last beat in and its first beat out, all nine in one cycle
     log = bench.log
-    latency, by_round = x_checks(bench, f"start_reads_release_{strip}_{others_ready}", strip,
-                                 rounds)
+    name = f"start_reads_release_{strip}_{others_ready}" + ("" if pacing == "full" else
+                                                            f"_{pacing}")
+    latency, by_round = x_checks(bench, name, strip, rounds)
     out = {rx.data[-24:]: rx for rx in sent_frames(log, X_PORT)}
     releases = sorted({cycle for cycle, port, mask in log.pause_state
                        if port in paused and not mask})
@@ -200,10 +215,10 @@ def test_start_reads_pause_release(bench, strip, others_ready):
             continue
         against_out.append(after[0] - rx.first)
         if delay in by_round:
-            figure(f"start_reads_release_{strip}_{others_ready}_gap_at_{delay}_release",
+            figure(f"{name}_gap_at_{delay}_release",
                    (after[0] - arrival.last, after[0] - rx.first), "after X in,after X out")
-    figure(f"start_reads_release_{strip}_{others_ready}_release_minus_x_out",
+    figure(f"{name}_release_minus_x_out",
            f"{min(against_out, default=0)}..{max(against_out, default=0)}", "cycles")
     if latency:
-        figure(f"start_reads_release_{strip}_{others_ready}_rounds", len(latency), "rounds")
+        figure(f"{name}_rounds", len(latency), "rounds")
     bench.finish()

@@ -343,13 +343,19 @@ def test_oversubscribed_lossless_bursts(shared):
 MODES = {"off": rm.MODE_OFF, "prp": rm.MODE_PRP, "hsr": rm.MODE_HSR}
 
 
+def pacing_name(name, pacing, usual="line"):
+    return name if pacing == usual else f"{name}_{pacing}"
+
+
+# The pacing sets only the ingress MACs
+@pytest.mark.parametrize("pacing", ["full", "mac"])
 @pytest.mark.parametrize("mode", MODES)
-def test_idle_port_latency(bench, mode):
+def test_idle_port_latency(bench, mode, pacing):
     # Port 2 inserts a VLAN tag and port 9 a redundancy header or trailer on the way out
     bench.cfg(rm.RED_CTRL, MODES[mode])
     bench.cfg(rm.HOLDOFF, 0)
     bench.port_cfg(2, rm.PORT_CTRL, CTRL | rm.VLAN_TAG << rm.VLAN_SHIFT)
-    bench.pace_all("full")
+    bench.pace_all(PACINGS[pacing][0])
     bench.wait(400)
     cases = []
     sizes = (60, 64, 127, 128, 129, 300, 1000, 1518)
@@ -363,6 +369,7 @@ def test_idle_port_latency(bench, mode):
             bench.drain(100)
     bench.settle()
     bench.run()
+    bench.check_pacing(pacing)
     # One frame at a time, so the k-th frame out of a port belongs to its k-th case
     latencies = []
     seen = defaultdict(int)
@@ -379,18 +386,21 @@ def test_idle_port_latency(bench, mode):
         if latency > LATENCY_LIMIT:
             bench.problems.append(Miss("latency", f"GOOSE {source}->{port} of {len(data)} B: "
                                                   f"latency {latency}"))
-    figure(f"target4_idle_latency_{mode}_max", max(latencies, default=-1), "cycles")
-    figure(f"target4_idle_latency_{mode}_min", min(latencies, default=-1), "cycles")
+    name = pacing_name(f"target4_idle_latency_{mode}", pacing, "full")
+    figure(f"{name}_max", max(latencies, default=-1), "cycles")
+    figure(f"{name}_min", min(latencies, default=-1), "cycles")
     bench.finish()
 
 
+@pytest.mark.parametrize("pacing", ["line", "mac"])
 @pytest.mark.parametrize("size", [64, 300, 1518])
-def test_worst_case_latency(bench, size):
+def test_worst_case_latency(bench, size, pacing):
     # An HSR GOOSE from interlink A to nine idle ports ends in the same cycle as a
-    # best-effort frame to the edge ports on every other port. Line pacing keeps the
+    # best-effort frame to the edge ports on every other port. 1 Gb/s pacing keeps the
     # ten ports in step, since full rate may stall some of them.
     bench.cfg(rm.RED_CTRL, rm.MODE_HSR)
     bench.cfg(rm.HOLDOFF, 0)
+    bench.pace_all(PACINGS[pacing][0])
     bench.wait(400)
     rounds = 4
     destinations = list(range(rm.NUM_EDGE)) + [9]
@@ -403,6 +413,7 @@ def test_worst_case_latency(bench, size):
         bench.drain(500)
     bench.settle()
     bench.run()
+    bench.check_pacing(pacing)
 
     log = bench.log
     records = bench.model.expected_records()
@@ -430,16 +441,19 @@ def test_worst_case_latency(bench, size):
             if latency > LATENCY_LIMIT:
                 bench.problems.append(Miss("latency", f"round {round_number}: port {port} "
                                                       f"latency {latency} cycles"))
-    figure(f"target4_worst_case_latency_{size}", worst, "cycles")
+    figure(pacing_name(f"target4_worst_case_latency_{size}", pacing), worst, "cycles")
     bench.finish()
 
 
-def test_busy_port_latency(bench):
+@pytest.mark.parametrize("pacing", ["line", "mac"])
+def test_busy_port_latency(bench, pacing):
     # Ports 0 and 1 keep port 5 busy with maximum-size frames while GOOSE frames from
-    # port 2 arrive at different points of the frame in progress.
+    # port 2 arrive at different points of the frame in progress. The pacing sets only
+    # port 2.
     port = 5
     bench.pace(0, "full")
     bench.pace(1, "full")
+    bench.pace(2, PACINGS[pacing][0])
     bench.wait(400)
     for number in range(22):
         for source in (0, 1):
@@ -453,6 +467,7 @@ def test_busy_port_latency(bench):
         bench.wait(311 + 53 * number)
     bench.settle()
     bench.run()
+    bench.check_pacing(pacing, ports=(2,))
 
     log = bench.log
     waits = []
@@ -480,7 +495,7 @@ def test_busy_port_latency(bench):
             bench.problems.append(Miss("latency", f"GOOSE {index}: in at {arrival.last}, out at "
                                        f"{departure[0].first}, best-effort frames started "
                                        f"ahead of it at {[rx.first for rx in ahead]}"))
-    figure("target4_busy_wait_max", max(waits, default=-1), "cycles")
+    figure(pacing_name("target4_busy_wait_max", pacing), max(waits, default=-1), "cycles")
     figure("target4_busy_wait_limit", limit, "cycles")
     bench.finish()
 
@@ -725,8 +740,16 @@ PICK_AHEAD_DELAYS = range(700, 1000, 3)
 PICK_AHEAD_CHUNKS = 2
 
 
-@pytest.mark.parametrize("chunk", range(PICK_AHEAD_CHUNKS))
-def test_busy_port_pick_ahead(bench, chunk):
+# The GOOSE frame's MAC runs at the full rate, or at mac pacing
+PICK_AHEAD_RUNS = ([pytest.param(chunk, "full", id=f"{chunk}")
+                    for chunk in range(PICK_AHEAD_CHUNKS)]
+                   + [pytest.param(chunk, "mac", id=f"{chunk}-mac")
+                      for chunk in range(PICK_AHEAD_CHUNKS)])
+PICK_AHEAD_GOOSE = 64
+
+
+@pytest.mark.parametrize("chunk,pacing", PICK_AHEAD_RUNS)
+def test_busy_port_pick_ahead(bench, chunk, pacing):
     # Port 1 sends best-effort frame A at the line with frame B of the same size queued
     # behind it. A GOOSE frame for port 1 arrives at a point swept over the end of A, so in
     # some rounds it is queued just after port 1 has picked B with the tail of A still in
@@ -734,25 +757,31 @@ def test_busy_port_pick_ahead(bench, chunk):
     port = 1
     size = 1524
     bench.pace(0, "full")
-    bench.pace(2, "full")
+    bench.pace(2, PACINGS[pacing][0])
     bench.stim.ready(port, "line")
     bench.wait(400)
     rounds = []
+    # At mac pacing the GOOSE frame's last beat trails its first beat slot by its preamble,
+    # bytes and FCS at the line, not one beat a cycle, so it is queued that much earlier
+    lag = 0
+    if pacing == "mac":
+        lag = -(-(PICK_AHEAD_GOOSE + 12) * 16 // 25) - -(-PICK_AHEAD_GOOSE // 4)
     for number, delay in enumerate(PICK_AHEAD_DELAYS[chunk::PICK_AHEAD_CHUNKS]):
         first = frames.plain(size, 0, 2 * number, tag=0x700 + chunk)
         second = frames.plain(size, 0, 2 * number + 1, tag=0x700 + chunk)
         bench.tx(0, first, 1 << port)
         bench.tx(0, second, 1 << port)
         bench.stim.rxbeat(port, 1)
-        bench.wait(delay)
+        bench.wait(delay - lag)
         index = len(bench.stim.frames[2])
-        goose = goose_like(64, 2, number, 0x780 + chunk)
+        goose = goose_like(PICK_AHEAD_GOOSE, 2, number, 0x780 + chunk)
         bench.tx(2, goose, 1 << port)
         rounds.append((delay, first, second, index, goose))
         bench.sync()
         bench.drain(100)
     bench.settle()
     bench.run()
+    bench.check_pacing(pacing, ports=(2,))
 
     log = bench.log
     departure = {rx.data: rx for rx in sent_frames(log, port)}
@@ -779,8 +808,9 @@ def test_busy_port_pick_ahead(bench, chunk):
                                        f"{departure[second].first} to {departure[second].last}, "
                                        f"GOOSE out at {departure[goose].first}: {latency} "
                                        f"cycles, limit {BUSY_LINE_LIMIT}"))
-    figure(f"target4_pick_ahead{chunk}_wait_max", worst[0], "cycles")
-    figure(f"target4_pick_ahead{chunk}_wait_max_delay", worst[1], "cycles")
-    figure(f"target4_pick_ahead{chunk}_wait_max_behind", worst[2], "ahead")
+    name = pacing_name(f"target4_pick_ahead{chunk}", pacing, "full")
+    figure(f"{name}_wait_max", worst[0], "cycles")
+    figure(f"{name}_wait_max_delay", worst[1], "cycles")
+    figure(f"{name}_wait_max_behind", worst[2], "ahead")
     figure("target4_pick_ahead_limit", BUSY_LINE_LIMIT, "cycles")
     bench.finish()

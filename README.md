@@ -122,23 +122,23 @@ column is the requirement.
 | Headroom per pair, sixteen pairs at once, with partners that stop 2,749 cycles after the request rises and send the densest pattern of the 4,358 byte times counted from the cell that enters XOFF (28 frames of 129 bytes, then a maximum-size frame) | no lossless drop at `HEAD_PAIR` 68 and `HEAD_SIZE` 1,088, request within 40 cycles of that cell | 68 cells per pair arrive after XOFF: no drop at 68 (1,088 cells held), 16 frames dropped at 67. Maximum-size frames only: 36 cells, no drop. The request rises 12 to 21 cycles after the first beat of the cell that enters XOFF | `make test` (`test_headroom_limit`) |
 | Line rate with every quantum at `QUANTUM_MIN` (1,024 bytes), ten ports, 64- and 1,518-byte frames over six best-effort classes, egress ports taking in step or freely, and 1,533-byte frames of one class | no loss | 1.0000 Gb/s on every egress port in all four runs, no ingress stall; 390 frames per run checked against a 1 Gb/s MAC's first-beat deadline, none late, 100 to 160 of them after a take that needed two round-robin passes | `make test` (`test_quantum.py`) |
 | Duplicate discard with the table 75% occupied | no duplicate, no false discard | 3,072 live entries, 3,000 second copies: 0 duplicates, 0 false discards, 0 stash overflows | `make test` (`tb_ddt`, `test_occupancy`) |
-| Lossless frame to an idle port, last byte in to first byte out | 40 cycles | 21 to 25 cycles; 22 in the plan's worst case (redundant GOOSE to nine ports meeting nine best-effort frame ends) | `make test` (`test_idle_port_latency`, `test_worst_case_latency`) |
+| Lossless frame to an idle port, last byte in to first byte out | 40 cycles | 21 to 25 cycles; 22 in the plan's worst case (redundant GOOSE to nine ports meeting nine best-effort frame ends). The same with byte-paced (`mac`) ingress | `make test` (`test_idle_port_latency`, `test_worst_case_latency`) |
 | GOOSE frame to idle port 7 behind frames of its port that wait for own post credits: seven edge ports send 9, 12 or 30 rounds of 60-byte frames to the interlinks at the full stream rate in HSR mode | 40 cycles | 21 cycles to port 7 alone, 27 and 28 to port 7 and the ring after 9 and 12 rounds. Not met after 30 rounds: 46 and 56 cycles | `make test` (`test_lossless_behind_post_wait`) |
 | Lossless frame to idle port 7 from an edge port whose frames wait for own post credits, seven other edge ports sending 12 rounds to the interlinks at the full stream rate: behind a parked best-effort frame of its class (class 4 made lossless in between), or an SV frame behind a parked GOOSE frame for the ring while GOOSE frames of the other seven ports wait for credits too | 40 cycles | in order behind the parked frame of its class, 7 cycles after that frame left port 7; SV frame 39 cycles | `make test` (`test_lossless_meets_parked_frame`) |
 | Three GOOSE frames from edge ports 0, 1 and 2 to the ring and to idle ports 5, 6 and 7, ending in one cycle, each behind two frames of its port for the ring that wait for own post credits, after eight edge ports sent 10, 14 or 20 rounds of 60-byte frames to the interlinks at the full stream rate in HSR mode, at eight offsets in the round | 40 cycles | 29 to 37 cycles after 10 and 14 rounds. Not met after 20 rounds: 36 to 44 cycles. Not met with both interlinks bringing peer frames at the full stream rate: 30 to 49 cycles after 6 rounds, 50 to 68 after 10 rounds, some GOOSE frames then behind three frames | `make test` (`test_goose_behind_parked_frames`) |
 | GOOSE frame to idle port 7 behind a full park, all eight edge ports sending 60-byte frames to the interlinks at the full stream rate in HSR mode, at four offsets, while ports 1 to 7 send 0, 2, 6 or 12 rounds of GOOSE frames to the ring | 40 cycles | not met: 60 to 68 cycles with no GOOSE load. With it, 39 to 81 cycles after the last byte in, and up to 310 cycles after the cycle in which the last beat would have come in, the frame being held at its first beats for up to 229 cycles | `make test` (`test_goose_behind_full_park`) |
-| Lossless frame to a busy port | one maximum-size frame | 376 cycles, limit 426 | `make test` (`test_busy_port_latency`) |
+| Lossless frame to a busy port | one maximum-size frame | 376 cycles, 381 with byte-paced (`mac`) ingress, limit 426 | `make test` (`test_busy_port_latency`) |
 | Lossless frame to an idle port, ten 65-byte lossless frames ending in one cycle while eight busy ports pick their next frames together | 40 cycles | first cells split over both banks: 33 to 36 cycles to idle port 1 over the nine sources, 32 to 34 to port 0. All ten first cells in one bank: 32 to 36 cycles to idle port 1, 34 to 35 to port 0, over both banks and the nine sources. With byte-paced ingress (`mac`), split: 28 to 37 cycles to port 1, 28 to 37 to port 0. In one bank: 32 to 36 cycles to port 1, 32 to 36 to port 0. In all 54 sets every frame to a busy port is taken by the first pick window that opens more than 31 cycles after its last byte in | `make test` (`test_idle_port_pick_collision`, `test_idle_port_pick_collision_one_bank`) |
 | Lossless frame to an idle port, every port idle: ten 65-byte GOOSE frames, one from each port to another, first and last beats in one cycle, random destinations, 200 rounds per set, with the ten first cells split over both banks, all in bank 0 or all in bank 1 | 40 cycles | At 1 Gb/s ingress and egress, with the ingress beats spread over the wire time or handed over once their bytes are in: 23 to 37 cycles split, 21 to 35 in bank 0 and in bank 1. At the full AXI rate both ways: 25 to 39 cycles split, 23 to 37 in bank 0 and in bank 1 | `make test` (`test_ten_idle_ports`, `test_ten_idle_ports_one_bank`) |
-| Ten single-cell GOOSE frames ending in one cycle, to idle ports 0 and 1 and to eight busy ports, every first cell in the bank where the busy ports start their next frames | 40 cycles to an idle port, one maximum-size frame (1,038 cycles) to a busy port | 32 cycles to the idle ports, 139 to the busy ports, no gap at a 1 Gb/s MAC | `make test` (`test_read_review.py::test_held_word_one_bank`) |
-| Lossless frames on random rounds: up to ten ending in one cycle, all in one bank or spread, 60 to 1,522 bytes, multicast GOOSE, copies of redundant frames, best-effort load on every port, pause on best-effort priorities, off, PRP, HSR and both in turn, register writes in flight; 12 runs of 20 rounds | 40 cycles to an idle port, one maximum-size frame (1,038 cycles) to a busy port | 30 to 35 cycles to idle ports, 725 to 928 to busy ports, at most 18 cycles after the frame ahead | `make test` (`test_lossless_latency_random`) |
+| Ten single-cell GOOSE frames ending in one cycle, to idle ports 0 and 1 and to eight busy ports, every first cell in the bank where the busy ports start their next frames | 40 cycles to an idle port, one maximum-size frame (1,038 cycles) to a busy port | 32 cycles to the idle ports, 139 to the busy ports, no gap at a 1 Gb/s MAC, with `line` and with byte-paced (`mac`) ingress | `make test` (`test_read_review.py::test_held_word_one_bank`) |
+| Lossless frames on random rounds: up to ten ending in one cycle, all in one bank or spread, 60 to 1,522 bytes, multicast GOOSE, copies of redundant frames, best-effort load on every port, pause on best-effort priorities, off, PRP, HSR and both in turn, register writes in flight; 12 runs of 20 rounds, and the 6 runs of the first seed again with byte-paced (`mac`) ingress | 40 cycles to an idle port, one maximum-size frame (1,038 cycles) to a busy port | 30 to 35 cycles to idle ports, 725 to 928 to busy ports, at most 18 cycles after the frame ahead. With `mac`: 29 to 34 cycles to idle ports, 768 to 931 to busy ports, at most 18 cycles after the frame ahead | `make test` (`test_lossless_latency_random`) |
 | Lossless frames to idle ports during and right after full-rate bursts on all ten ports, in and out: 65-byte GOOSE frames inside, at the end of or behind each port's burst of 64- to 256-byte frames, 80 rounds a run, the load counted from the beats logged at the ports | 40 cycles while the ports ask for at most two words a cycle over any 64 cycles | Short bursts (3 runs, worst 64-cycle window 1.18 to 1.19 words a cycle): 23 to 30 cycles. Longer bursts (6 runs, worst window 1.91 to 1.94 words a cycle): 23 to 34 cycles | `make test` (`test_load_span.py::test_full_rate_bursts`) |
 | Lossless frames to idle ports under full-rate streams: seven ports send best-effort frames to each other at the full rate both ways, and 65-byte GOOSE frames go to the three idle ports, from those ports or from inside a busy port's stream, 80 rounds a run, the load counted as above | 40 cycles while the ports ask for at most two words a cycle over any 64 cycles | 4 runs, worst window 1.998 words a cycle: 23 to 27 cycles, from idle and from busy sources alike | `make test` (`test_load_span.py::test_full_rate_background`) |
 | Ten 65-byte lossless frames ending in one cycle in one bank, two of them copies of one redundant GOOSE frame | 40 cycles | 33 cycles without frames ahead, in PRP and in HSR, with `line` and with byte-paced (`mac`) ingress. With a best-effort frame ahead on every port: 30 to 31 cycles after reset and 38 over a sweep of the pick period with `line` pacing, 28 and 38 with `mac`. In every set, frames to busy ports are taken by the first pick window more than 31 cycles after their last byte in | `make test` (`test_idle_port_pick_collision_twin`, `test_lossless_after_best_effort`, `test_lossless_after_best_effort_sweep`) |
 | Lossless frame to a busy 1 Gb/s port while eight idle full-rate ports read 1,518-byte lossless frames | one maximum-size frame: 1,038 cycles | 841 cycles | `make test` (`test_busy_port_lossless_reads`) |
 | Lossless frame to a busy port behind a best-effort frame that the port took in its pick window while nine full-rate ports read queued lossless frames, at a 1 Gb/s MAC and at a full-rate MAC | one maximum-size frame: 1,038 cycles | 348 cycles at 1 Gb/s, 310 at the full rate | `make test` (`test_starved_best_effort_line`, `test_starved_best_effort_full`) |
-| No gap inside a frame at a 1 Gb/s MAC (`tready` high, `tvalid` low) | none | none in the 411 top-level tests, each of which checks every 1 Gb/s egress MAC, among them `test_start_reads.py`, which aims nine word 0 reads of idle ports at the word 1 read of a frame on the wire | `make test` |
-| Lossless frame to a busy port that becomes eligible around the port's next pick, swept over the end of the frame in progress | one maximum-size frame: 1,038 cycles at 1 Gb/s, 424 at full AXI rate | 1,019 to 1,024 cycles at 1 Gb/s, 406 to 407 at full AXI rate | `make test` (`test_busy_port_pick_ahead`, `test_pick.py`) |
+| No gap inside a frame at a 1 Gb/s MAC (`tready` high, `tvalid` low) | none | none in the 454 top-level tests, each of which checks every 1 Gb/s egress MAC, among them `test_start_reads.py`, which aims nine word 0 reads of idle ports at the word 1 read of a frame on the wire | `make test` |
+| Lossless frame to a busy port that becomes eligible around the port's next pick, swept over the end of the frame in progress | one maximum-size frame: 1,038 cycles at 1 Gb/s, 424 at full AXI rate | 1,019 to 1,024 cycles at 1 Gb/s, 406 to 407 at full AXI rate. With the lossless frame's MAC at byte (`mac`) pacing: 1,021 to 1,024 and 406 to 407 | `make test` (`test_busy_port_pick_ahead`, `test_pick.py`) |
 | RTL line and branch coverage, top-level tests | 90% | 99.3% of lines, 99.3% of branches, 34 of 34 cover points of the test plan reached | `make coverage` |
 | Proofs at reduced sizes | pass | 12 of 12 tasks: scheduler wait bound and free list unbounded, buffer cells and counts bounded at depth 13 to 19, duplicate discard exactly-once bounded at depth 20 | `make formal` |
 | Murphi models of the duplicate discard | no error | 642,072 and 9,837,841 states, no error | `make model` |
@@ -191,13 +191,21 @@ other problem it finds, or a pass, fails `make test`
 - Hold is negative (-0.942 ns at the slow corner) at the inputs of the SRAM
   macros in the full-size synthesis, before there is a clock tree.
   `make synth` reports it and leaves it to the layout flow's hold repair.
-- Most target 4 tests run the default `line` pacing alone, which spreads a
-  frame's beats over its whole wire time. A byte-paced ingress MAC (`mac`
-  pacing) hands each beat over once its bytes are in, which leaves the design
-  fewer cycles before the last beat. The collision tests of `test_targets.py`,
-  the directed rounds of `test_latency_random.py` and `test_idle_ports.py` run
-  with both. The other target 4 tests have not been run with `mac` pacing on
-  this tree.
+- A byte-paced ingress MAC (`mac` pacing) hands each beat over once its bytes
+  are in, which leaves the design fewer cycles before the last beat than the
+  default `line` pacing, which spreads a frame's beats over its whole wire
+  time. Every target 4 test that sends a lossless frame to an idle port, or
+  sweeps one over a busy port's pick, runs with `mac` ingress pacing beside
+  its own pacing (`line` or the full AXI rate), except those named here. The
+  random rounds of `test_latency_random.py` run `mac` on their first seed
+  only, `test_mixed_rate.py` on one run and `test_lossless_behind_post_wait`
+  at 12 rounds only. The load of `test_load_span.py` and the parked frames of
+  `test_lossless_meets_parked_frame` need the full AXI rate, so they have no
+  `mac` variant, and neither has `test_mixed_rate_reset`.
+  `test_busy_port_lossless_reads`, `test_starved_best_effort_line` and
+  `test_starved_best_effort_full` run without one too. They check a busy port
+  only against one maximum-size frame, with their worst waits 197 cycles or
+  more under it, and a different pacing moves a last beat by a few cycles.
 - The eligibility bound of the specification (a lossless frame in its
   queue at most 31 cycles after its last byte in) is not observed at the
   ports directly. The collision tests of `test_targets.py` and the directed
