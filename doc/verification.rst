@@ -220,6 +220,26 @@ Test plan
        reads meet its word 1 read. Both run with the ingress MACs at the
        full AXI rate and at ``mac`` pacing, with the timing moved so that
        the last beats meet the same cycles
+   * - ``test_continuity.py``
+     - frame continuity with every egress MAC at 1 Gb/s where the read
+       priority budget is tightest. A frame whose edit strips 4, 6 or 10
+       bytes goes to idle port 0 at every offset of the pick period of nine
+       busy ports that start in one cycle with their next first cells in one
+       bank, with best-effort or lossless backlogs, ``line`` and ``mac``
+       ingress pacing, and lossless writes at the full stream rate around its
+       take, either 64-byte frames from nine ports or 65-byte frames from
+       seven ports whose first cells share a bank, so that two of every
+       frame's three words load one holding buffer. Ten single-cell GOOSE frames end in one cycle with their first
+       cells in one bank, one to port 0 and nine to the busy ports. All ten
+       ingress ports write whole-word frames at the full stream rate right up
+       to ten GOOSE frames that end in one cycle. One port sends long frames
+       while the nine others start GOOSE frames one after another, and ten
+       idle ports take ten GOOSE frames with the stripped one ending -4 to 15
+       cycles after the others. Besides the testbench's gap check, every
+       frame is walked against its line time, checked against the model and,
+       when lossless, against target 4, and the load of every 64-cycle window
+       is counted from the logged beats and must stay within two words a
+       cycle
    * - ``test_cell_boundary.py``
      - a pausing GOOSE frame that fills one cell exactly and ends with a
        ``tkeep`` 0 beat or is cut by a start bit, with its pair one cell

@@ -138,6 +138,8 @@ column is the requirement.
 | Lossless frame to a busy 1 Gb/s port while eight idle full-rate ports read 1,518-byte lossless frames | one maximum-size frame: 1,038 cycles | 841 cycles | `make test` (`test_busy_port_lossless_reads`) |
 | Lossless frame to a busy port behind a best-effort frame that the port took in its pick window while nine full-rate ports read queued lossless frames, at a 1 Gb/s MAC and at a full-rate MAC | one maximum-size frame: 1,038 cycles | 348 cycles at 1 Gb/s, 310 at the full rate | `make test` (`test_starved_best_effort_line`, `test_starved_best_effort_full`) |
 | No gap inside a frame at a 1 Gb/s MAC (`tready` high, `tvalid` low) | none | none in the 454 top-level tests, each of which checks every 1 Gb/s egress MAC, among them `test_start_reads.py`, which aims nine word 0 reads of idle ports at the word 1 read of a frame on the wire | `make test` |
+| No gap inside a frame at a 1 Gb/s MAC while the reads of the other ports turn urgent, every egress MAC at 1 Gb/s, load counted from the beats logged at the ports | none | not met. Two gaps of one cycle in 202,942 frames over the 34 runs of `test_continuity.py`, at most 1.92 words a cycle asked in any 64 cycles (1.78 and 1.79 around the gaps). Idle port 0 strips 4, 6 or 10 bytes of a frame that ends at every offset of the pick period of nine busy ports in step, with `line` and `mac` ingress pacing, alone or with lossless writes at the full stream rate from other ports around its take. Its first beat fell at every cycle from 28 before to 28 after the busy ports' next first beats, except 4 to 9 before them. The gaps came with a 64- or 65-byte frame stripped of both tags while seven ports wrote 65-byte GOOSE frames whose first cells share a bank (Known issues) | `make test` (`test_continuity.py`) |
+| Lossless frames to idle 1 Gb/s ports right behind full-rate writes: ten 64- to 128-byte GOOSE frames end in one cycle behind whole-word best-effort or SV frames on all ten ingress ports, two or three idle egress ports a round, 40 rounds per run, first cells in one bank or split | 40 cycles while the ports ask for at most two words a cycle over any 64 cycles | not met. 36 cycles at most with SV frames ahead and all first cells in one bank. 43, 45 and 44 cycles in the other three runs, all with 65-byte frames, at most 1.79 words a cycle asked | `make test` (`test_continuity.py::test_full_rate_writes`) |
 | Lossless frame to a busy port that becomes eligible around the port's next pick, swept over the end of the frame in progress | one maximum-size frame: 1,038 cycles at 1 Gb/s, 424 at full AXI rate | 1,019 to 1,024 cycles at 1 Gb/s, 406 to 407 at full AXI rate. With the lossless frame's MAC at byte (`mac`) pacing: 1,021 to 1,024 and 406 to 407 | `make test` (`test_busy_port_pick_ahead`, `test_pick.py`) |
 | RTL line and branch coverage, top-level tests | 90% | 99.3% of lines, 99.3% of branches, 34 of 34 cover points of the test plan reached | `make coverage` |
 | Proofs at reduced sizes | pass | 12 of 12 tasks: scheduler wait bound and free list unbounded, buffer cells and counts bounded at depth 13 to 19, duplicate discard exactly-once bounded at depth 20 | `make formal` |
@@ -216,12 +218,51 @@ other problem it finds, or a pass, fails `make test`
   late entry shows only where a busy port opens a window after the 31
   cycles and before the entry. The other tests check the bound only
   through the 40-cycle bound at idle ports.
-- The frame continuity rule of the specification is not proven in every case
-  at a frame start: an idle port whose edit strips a tag while nine other
-  ports have urgent reads, and a lossless frame whose word 1 is still in a
-  holding buffer. Inside a frame, two held reads in a row of one frame, each
-  behind nine urgent reads, are not ruled out either. No test has shown a gap
-  (Read priority budget in the microarchitecture note).
+- The frame continuity rule of the specification is broken at a frame
+  start: two runs of `test_continuity.py::test_strip_start_nine_busy`
+  (`both-best-mac-held` and `both-best-line-held65`) each show a 1 Gb/s MAC
+  a cycle without `tvalid` inside a frame. In the first, HSR mode is on
+  and edge port 0 strips the VLAN tag. Nine busy ports at 1 Gb/s drain
+  65-byte best-effort backlogs started in one cycle, with the next first
+  cells of all nine in one bank. A 64-byte GOOSE frame with a VLAN and an
+  HSR tag arrives from interlink 8 at byte pacing (`mac`) for idle port 0,
+  and 45 cycles after it is queued seven other ports (1 to 6 and 9) start
+  writing four 65-byte GOOSE frames each at the full stream rate, their first
+  cells all in one bank. In round 21 the frame's last byte is in at cycle
+  27,399 and its first beat leaves at 27,420, 14 cycles ahead of the busy
+  ports' next first beats. `tvalid` is low with `tready` high in cycle 27,433,
+  before beat 5, the first beat that carries stored word 1, and the frame
+  ends 2 cycles after its line time. At most 1.78 words a cycle are asked in
+  the 64-cycle windows up to the gap. The second run is the same with a
+  65-byte frame at line pacing. In its round 10, with the writes starting 19
+  cycles after the frame is queued, its last byte is in at cycle 13,687 and
+  its first beat leaves at 13,712, 16 cycles ahead of the busy ports,
+  and `tvalid` is low in cycle 13,725, again before beat 5, with at most 1.79
+  words a cycle asked. This is the case that the Read priority
+  budget of the microarchitecture note leaves open: the read of word 1 of a
+  frame whose edit strips 10 bytes, behind the urgent reads of other ports
+  and possibly behind the drains of a holding buffer. Whether the word was
+  held, and how many urgent reads went first, cannot be seen at the ports. The
+  known-failure list takes only `latency` and `stall` misses, so these runs
+  fail `make test`. The other 32 runs of the file found no gap. They sweep a
+  frame whose edit strips 4, 6 or 10 bytes toward idle port 0 over the takes
+  of the nine busy ports, end ten single-cell GOOSE frames in one cycle with
+  their first cells in one bank, end ten GOOSE frames at ten idle ports with
+  the stripped one -4 to 15 cycles after the others, write whole-word frames
+  at the full stream rate on all ten ingress ports right up to ten GOOSE
+  frames that end in one cycle, and send long frames on one port while the
+  nine others start frames one after another. Two held reads in a row of one
+  frame, each behind nine urgent reads, were not aimed at and are not ruled
+  out either.
+- Target 4 is missed within the load of the specification when every ingress
+  port writes at the full stream rate right up to the lossless frames. In
+  `test_continuity.py::test_full_rate_writes` ten 65-byte GOOSE frames end in
+  one cycle behind two to four frames of 64 to 256 bytes and a 48-beat block
+  on each of the ten ingress ports, every egress MAC takes at 1 Gb/s, and the
+  frames to idle ports leave up to 45 cycles after their last byte in, with
+  at most 1.69 words a cycle asked in the windows around them, against 40.
+  Three of the four runs miss it, with best-effort and with SV frames ahead.
+  The cause has not been traced.
 - The load of the `test_load_span.py` tests is counted from the beats logged
   at the ports, and an egress frame with a gap inside counts at its worst, so
   the true load is at most the figure given.
