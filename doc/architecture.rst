@@ -83,6 +83,8 @@ Path of a frame
    pipeline frees their cells and counts them.
 5. The frame pipeline picks one descriptor per cycle, lossless first, into
    its take register, and the ingress port sees its ready in the next cycle.
+   An edge port's descriptor counts as lossless while a lossless frame waits
+   behind it in the port (see Own post waits).
    A redundant frame from an interlink looks up the table from the take
    register and waits there until the table is ready, which holds every later
    best-effort pick. Its port holds the descriptor until the cycle after the
@@ -146,30 +148,50 @@ as the port's frame with the park's age, while the park stays as it is. Such
 a frame never shares a queue with a parked frame, and it takes no sequence
 number and posts nothing, so the frames of one port keep their order within
 a class, and the numbers of one port keep the arrival order. Any other
-lossless frame, parked or at the port, waits its turn. The park head then
-competes as lossless, so that it gets the next credit and the lossless frame
-behind it follows a few cycles later. Like a lossless pick, a promoted head
-may take the place of a best-effort lookup that waits in the take register.
-The promotion is only a matter of the merge. Admission, the queues and the
-counters still see the head by its own class.
+lossless frame, parked, at the port or still in the ingress port, waits its
+turn. The park head then competes as lossless, so that it gets the next
+credit and the lossless frame behind it follows a few cycles later. Like a
+lossless pick, a promoted head may take the place of a best-effort lookup
+that waits in the take register. The promotion is only a matter of the
+merge. Admission, the queues and the counters still see the head by its own
+class.
 
-For example, seven edge ports send twelve rounds of 60-byte frames to the
+The merge sees one descriptor of each port, but a burst can leave more
+frames in the ingress port, which keeps four frames in its slots besides the
+one it presents. So each ingress port also drives a flag
+(``o_lossless_wait``) that is set while any of its slots holds a lossless
+frame with no drop cause. The flag comes from a flop and is set from the
+cycle after the beat that completes the frame's EtherType, so the promotion
+starts before the frame ends, 8 cycles before the last byte of a 60-byte
+untagged frame at the full stream rate. While it is set, the merge promotes
+the port's park head, or the presented descriptor when nothing is parked.
+A promoted frame that is not lossless always goes into the tier of frames
+that spend a credit, so it never goes ahead of a lossless frame that spends
+none. The merge uses the flag of the edge ports only. An interlink has no
+park, and its frames do not wait for credits.
+
+For example, seven edge ports send thirty rounds of 60-byte frames to the
 ring at the full stream rate, and port 0 follows with a GOOSE frame to idle
-port 7. When the GOOSE descriptor arrives, the last frames of port 0 are
-parked, and it passes them in the next pick, leaving port 7 23 cycles after
-its last byte, as it does with no load. If the GOOSE frame also goes to the
-ring, it is parked behind them, the head is promoted, and the parked frames
-take the next credits one after another, so the GOOSE frame leaves port 7
-after 30 cycles.
+port 7. More than four frames of port 0 then wait for credits, so the GOOSE
+frame arrives behind a full park and more frames in the ingress port.
+From its EtherType on, port 0's park head is promoted, and port 0 takes
+every credit. The frames ahead move into the park as it drains, and once
+the GOOSE frame is presented it passes the park, leaving port 7 21 cycles
+after its last byte, as it does with no load. If the GOOSE frame also goes
+to the ring, it follows the frames ahead and takes the next credit itself,
+and it leaves port 7 after 25 cycles. After twelve rounds the two take 21
+and 22 cycles (``test_own_load.py::test_lossless_behind_post_wait``,
+``make test``).
 
 A lossless frame that cannot pass waits for one credit for every frame ahead
 of it that posts, and for its own when it posts too. Credits come back at
-most three in eight cycles, and the heads of several ports share them by
-age, so this wait has no fixed bound. Three GOOSE frames from three ports,
-each behind two parked frames, need nine credits, and by hand the last of
-them leaves its idle port at least 42 cycles after its last byte. Two
-lossless frames that end in the same cycle therefore go one per cycle only
-when neither needs a credit.
+most three in eight cycles, fewer while the interlinks bring lookups, and
+the heads of several ports share them by age, so this wait has no fixed
+bound. Several lossless frames of different ports that each wait behind
+frames for the ring can miss the 40 cycles, and so can one that waits behind
+many such frames while the table serves lookups. Two lossless frames that
+end in the same cycle therefore go one per cycle only when neither needs a
+credit.
 
 The merge picks in three tiers. Lossless frames that spend no credit go
 first, then lossless frames that spend one together with the promoted
@@ -179,22 +201,20 @@ or a lossless frame for the ring is an extra lossless pick, and in the
 collisions of the latency budget one such pick in the cycle the last frame
 is offered would add a cycle to them.
 
-The park only helps while it holds every frame of its port that is ahead of
-the lossless one. A burst long enough to fill it leaves the rest of the
-port's frames in the ingress port, which presents one descriptor and keeps
-four more frames in its slots, and stalls its stream after that. The merge
-cannot see the frames behind the presented one, so a lossless frame among
-them promotes nothing, and it waits for the park to drain by age. Thirty
-rounds in the example above do that, and the GOOSE frame then leaves port 7
-up to 46 cycles after its last byte, 56 when it also goes to the ring. Four entries
-of 134 bits for each of the eight edge ports come to about 4,300 flops.
+A burst long enough to fill the park and the ingress slots stalls the
+port's stream. A lossless frame that arrives then is not in a slot yet, so
+it promotes nothing until a slot frees. Four entries of 134 bits for each of
+the eight edge ports come to about 4,300 flops.
 
 In simulation the merge tags every descriptor a port hands over with the
 port's next number, and a queue beside each park keeps the tags of its
 frames. Assertions check that the picks of one port rise in tag within a
 class and among the frames bound for an interlink, and that no pick passes
 a parked lossless frame. Another assertion checks that no credit-spending or
-promoted pick goes ahead of a lossless frame that spends none.
+promoted pick goes ahead of a lossless frame that spends none, and one more
+that a promoted best-effort pick comes from an edge port with a lossless
+frame parked, presented or flagged. The ingress port checks that every
+lossless frame it keeps is flagged before its descriptor is built.
 
 Redundancy mode of a frame
 --------------------------

@@ -524,22 +524,24 @@ worked by hand from the documents. L is the cycle of the last beat in.
        lossless frames to the ring instead, they take every credit and no
        bound follows.
      - medium
-     - None yet. The fix needs the ingress port to tell the merge that a
-       lossless frame waits behind the frame it presents. The specification
-       now states that such a frame is not seen and that the park drains by
-       age, and the miss is in the README's known issues.
+     - The ingress port flags a lossless frame in its slots from its
+       EtherType on (``o_lossless_wait``), and the merge promotes the port's
+       park head, or its presented frame, while the flag is set. The case
+       with ports 1 to 7 sending lossless frames to the ring still has no
+       bound and is in the README's known issues.
      - ``test_own_load.py::test_lossless_behind_post_wait[full-30-*]``
-       (known failures, 47 and 59 cycles),
-       ``test_own_credit.py::test_goose_behind_full_park`` (known failures,
-       60 to 68 cycles, and with lossless frames of the other ports 39 to
-       81 cycles after the last byte in, the frame held up to 229 cycles
-       at its first beats)
+       (21 and 25 cycles),
+       ``test_own_credit.py::test_goose_behind_full_park`` (21 cycles) and
+       ``test_own_credit.py::test_goose_behind_parked_frames`` (29 to 38
+       cycles with the table serving posts alone, known failures at 42 and
+       56 cycles with peer frames on both interlinks)
    * - The specification said the oldest parked frame is served as lossless
        while a lossless frame waits behind the parked frames, but the note
        said the merge cannot see a lossless frame still in the ingress port.
      - medium
      - The specification now has a row for frames beyond the park and the
-       presented frame: they are not seen and promote nothing.
+       presented frame. A lossless frame among them is flagged by the
+       ingress port and promotes the oldest waiting frame.
      - None of its own (wording)
    * - Ports 0, 1 and 2 each have two best-effort ring frames parked and
        then send a GOOSE frame to the ring and an idle edge port, ending in

@@ -638,15 +638,21 @@ Order and meetings
        its next frame. That frame is taken ahead of them only when it is
        lossless, goes to no interlink, and none of the waiting frames is
        lossless or of its class. Otherwise it joins them. While a waiting
-       frame or the presented frame is lossless, the oldest waiting frame is
-       picked as a lossless frame. This applies only to the pipeline's pick
-       and its credits. Admission, queues and counters treat every frame by
-       its own class
+       frame, the presented frame or a frame held in the port behind it is
+       lossless, the oldest waiting frame is picked as a lossless frame.
+       This applies only to the pipeline's pick and its credits. Admission,
+       queues and counters treat every frame by its own class
    * - Frames of one edge port beyond those four and the presented one
-     - They stay in the ingress port, where the pipeline cannot see them,
-       so a lossless frame among them does not make the oldest waiting frame
-       lossless. The waiting frames are then taken by age among the frames
-       of all ports, and the lossless frame only once it is presented
+     - They stay in the ingress port and reach the pipeline in order as the
+       waiting frames leave. A lossless frame among them counts from the
+       cycle after the beat that completes its EtherType, and the oldest
+       waiting frame is then picked as lossless
+   * - An edge port's presented best-effort frame with a lossless frame
+       held behind it in the port, nothing waiting
+     - The presented frame is picked as lossless, after every lossless
+       frame that needs no own post credit and by age among those that need
+       one, so the lossless frame behind it waits for no best-effort frame
+       of another port
    * - A lossless frame that waits for an own post credit, for itself or for
        waiting frames ahead of it
      - The frames that post leave one per credit, so the lossless frame is
@@ -659,9 +665,9 @@ Order and meetings
    * - Two lossless frames ending in the same cycle
      - Taken one per cycle, lossless before best effort, when neither needs
        an own post credit. A lossless frame that needs none is taken ahead
-       of one that needs a credit and ahead of a waiting frame picked as
-       lossless, which keeps the credit and is taken in a later cycle.
-       Otherwise the older goes first
+       of one that needs a credit and ahead of a frame picked as lossless
+       for a lossless frame behind it, which keeps the credit and is taken
+       in a later cycle. Otherwise the older goes first
    * - A lossless frame and a best-effort redundant frame that waits for its
        duplicate discard lookup
      - The lossless frame goes first, and the best-effort frame waits for a

@@ -55,6 +55,7 @@ module kf_ing_parse
     output logic   [ SLOTS-1:0] o_lossless,
     output logic   [ SLOTS-1:0] o_pausing,
     output class_t [ SLOTS-1:0] o_tclass,
+    output logic                o_lossless_held,
 
     // Oldest slot, closed when its descriptor is taken
     output logic               o_oldest_done,
@@ -178,6 +179,9 @@ module kf_ing_parse
   sof_req_t                                            sof_req_nxt;
   logic       [             SLOT_W-1:0]                sof_slot_r;
   logic       [             SLOT_W-1:0]                sof_slot_nxt;
+
+  // Slot position behind the oldest
+  logic       [              SLOTS-1:0][   SLOT_W-1:0] slot_rank;
 
   // Beat decode
   logic                                                accept;
@@ -544,6 +548,17 @@ module kf_ing_parse
   assign o_open_slot   = alloc_r;
   assign o_oldest_slot = oldest_r;
   assign o_oldest_done = (count_r != '0) && slot_r[oldest_r].done && !slot_r[oldest_r].sof_pend;
+
+  // Lossless frame in any slot in use, classified and with no drop cause
+  always_comb begin
+    o_lossless_held = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_rank[s] = SLOT_W'(s) - oldest_r;
+      if ((COUNT_W'(slot_rank[s]) < count_r) && slot_r[s].lossless && (slot_r[s].causes == '0)) begin
+        o_lossless_held = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin

@@ -50,7 +50,8 @@ module kf_ing_port
     // End-of-frame descriptor
     output logic  o_desc_valid,
     input  logic  i_desc_ready,
-    output desc_t o_desc
+    output desc_t o_desc,
+    output logic  o_lossless_wait
 );
   /* verilator lint_on VARHIDDEN */
 
@@ -99,6 +100,8 @@ module kf_ing_port
   logic        [    SLOTS-1:0] lossless;
   logic        [    SLOTS-1:0] pausing;
   class_t      [    SLOTS-1:0] tclass;
+  logic                        lossless_held;
+  logic                        lossless_wait_r;
 
   // Oldest frame
   logic                        oldest_done;
@@ -199,6 +202,7 @@ module kf_ing_port
       .o_lossless     (lossless),
       .o_pausing      (pausing),
       .o_tclass       (tclass),
+      .o_lossless_held(lossless_held),
       .o_oldest_done  (oldest_done),
       .o_oldest_slot  (oldest_slot),
       .o_oldest_desc  (oldest_desc),
@@ -256,18 +260,25 @@ module kf_ing_port
     end
   end
 
+  // Lossless frame behind the descriptor
+  // The pipeline cannot see our slots, so while this is set it promotes the
+  // frame we present, or the oldest one it has parked for us. A frame counts
+  // from the cycle after its class point.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      desc_valid_r <= 1'b0;
-      desc_r       <= '0;
+      desc_valid_r    <= 1'b0;
+      desc_r          <= '0;
+      lossless_wait_r <= 1'b0;
     end else begin
-      desc_valid_r <= desc_valid_nxt;
-      desc_r       <= desc_nxt;
+      desc_valid_r    <= desc_valid_nxt;
+      desc_r          <= desc_nxt;
+      lossless_wait_r <= lossless_held;
     end
   end
 
-  assign o_desc_valid = desc_valid_r;
-  assign o_desc       = desc_r;
+  assign o_desc_valid    = desc_valid_r;
+  assign o_desc          = desc_r;
+  assign o_lossless_wait = lossless_wait_r;
 
 `ifndef SYNTHESIS
   // A beat is never overwritten while it waits
@@ -305,6 +316,12 @@ module kf_ing_port
   a_desc_split :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_desc_valid |-> (split_sum == 32'(o_desc.cells)));
+
+  // A lossless frame is flagged before its descriptor is built, so the
+  // pipeline sees it behind every frame ahead of it
+  a_lossless_flagged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (take && oldest_desc.lossless && (oldest_desc.drop == DROP_NONE)) |-> lossless_wait_r);
 
   // A kept frame holds exactly the cells its length needs
   a_desc_stored :

@@ -10,8 +10,9 @@
 // age, and so are the later frames of its port, which frees the port for the
 // next descriptor. A lossless frame that goes to no interlink passes the
 // parked frames when none is lossless or of its class, and any other
-// lossless frame behind them lends its priority to the head of the park.
-// Lossless frames that spend no credit go ahead of those that do.
+// lossless frame behind them, also one the ingress port still holds, lends
+// its priority to the head of the park. Lossless frames that spend no credit
+// go ahead of those that do.
 module kf_eof_merge
   import kf_tm_pkg::*;
 #(
@@ -35,6 +36,7 @@ module kf_eof_merge
     input  logic  [NUM_PORTS-1:0] i_desc_valid,
     output logic  [NUM_PORTS-1:0] o_desc_ready,
     input  desc_t [NUM_PORTS-1:0] i_desc,
+    input  logic  [NUM_PORTS-1:0] i_lossless_wait,
 
     output logic  o_take_valid,
     output logic  o_take_lookup,
@@ -73,6 +75,7 @@ module kf_eof_merge
   logic        [NUM_PORTS-1:0]                spends;
   logic        [NUM_PORTS-1:0]                eligible_quick;
   logic        [NUM_PORTS-1:0]                present;
+  logic        [NUM_PORTS-1:0]                behind;
   logic        [NUM_PORTS-1:0]                passes;
   logic        [NUM_PORTS-1:0]                from_park;
   logic        [NUM_PORTS-1:0]                push;
@@ -154,23 +157,26 @@ module kf_eof_merge
   // A port offers its park head, or its descriptor when nothing is parked or
   // when the descriptor may pass the parked frames. A passing frame goes to
   // no interlink, so it neither posts nor takes a sequence number, and the
-  // numbers of one port stay in arrival order. A park head with a lossless
-  // frame behind it that cannot pass competes as lossless.
+  // numbers of one port stay in arrival order. A park head or descriptor with
+  // a lossless frame behind it, parked, presented or still in the ingress
+  // port, competes as lossless. Unless it is lossless itself it goes with the
+  // frames that spend a credit, after the quick ones.
   always_comb begin
     offered = i_desc_valid & ~ready_r & ~i_held;
+    behind  = i_lossless_wait & ~LINK_MASK;
     for (int p = 0; p < NUM_PORTS; p++) begin
       passes[p] = parked[p] && offered[p] && lossless[p] && !park_lossless[p] &&
           ((i_desc[p].dest & LINK_MASK) == '0) && !park_classes[p][i_desc[p].tclass];
       from_park[p] = parked[p] && !passes[p];
       if (from_park[p]) begin
         eligible[p] = !park_head_post[p] || i_post_credit;
-        urgent[p] = park_lossless[p] || (offered[p] && lossless[p]);
+        urgent[p] = park_lossless[p] || (offered[p] && lossless[p]) || behind[p];
         spends[p] = park_head_post[p] || !park_head[p].lossless;
         candidate[p] = park_head[p];
       end else begin
         eligible[p] = offered[p] && !(post[p] && !i_post_credit);
-        urgent[p] = lossless[p];
-        spends[p] = post[p];
+        urgent[p] = lossless[p] || behind[p];
+        spends[p] = post[p] || !lossless[p];
         candidate[p] = i_desc[p];
       end
       push[p] = (p < LINK_A) && offered[p] && !park_full[p] && !passes[p] &&
@@ -332,6 +338,14 @@ module kf_eof_merge
 
   a_park_edge :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (push & LINK_MASK) == '0);
+
+  // A best-effort frame picked as lossless comes from an edge port with a
+  // lossless frame parked, presented or in the ingress port behind it
+  a_promoted_edge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (o_take_valid && o_take_urgent && !o_take_desc.lossless) |->
+                   (((grant & LINK_MASK) == '0) &&
+                    ((grant & (park_lossless | (offered & lossless) | behind)) != '0)));
 
   // A frame that passes the park is lossless and goes to no interlink
   a_pass_kind :

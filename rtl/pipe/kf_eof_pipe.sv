@@ -18,6 +18,7 @@ module kf_eof_pipe
     input  logic  [NUM_PORTS-1:0] i_desc_valid,
     output logic  [NUM_PORTS-1:0] o_desc_ready,
     input  desc_t [NUM_PORTS-1:0] i_desc,
+    input  logic  [NUM_PORTS-1:0] i_lossless_wait,
 
     // Duplicate discard table
     output logic       o_lkp_valid,
@@ -167,6 +168,7 @@ module kf_eof_pipe
       .i_desc_valid         (i_desc_valid),
       .o_desc_ready         (o_desc_ready),
       .i_desc               (i_desc),
+      .i_lossless_wait      (i_lossless_wait),
       .o_take_valid         (pick_valid),
       .o_take_lookup        (pick_lookup),
       .o_take_post          (pick_post),

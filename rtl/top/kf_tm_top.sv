@@ -65,6 +65,7 @@ module kf_tm_top
   logic        [ NUM_PORTS-1:0]                  desc_valid;
   logic        [ NUM_PORTS-1:0]                  desc_ready;
   desc_t       [ NUM_PORTS-1:0]                  desc;
+  logic        [ NUM_PORTS-1:0]                  lossless_wait;
 
   // Frame pipeline
   logic                                          lkp_valid;
@@ -236,7 +237,8 @@ module kf_tm_top
         .o_wr_req        (wr_req[p]),
         .o_desc_valid    (desc_valid[p]),
         .i_desc_ready    (desc_ready[p]),
-        .o_desc          (desc[p])
+        .o_desc          (desc[p]),
+        .o_lossless_wait (lossless_wait[p])
     );
   end
 
@@ -279,6 +281,7 @@ module kf_tm_top
       .i_desc_valid   (desc_valid),
       .o_desc_ready   (desc_ready),
       .i_desc         (desc),
+      .i_lossless_wait(lossless_wait),
       .o_lkp_valid    (lkp_valid),
       .i_lkp_ready    (lkp_ready),
       .o_lkp_mode     (lkp_mode),

@@ -123,7 +123,7 @@ column is the requirement.
 | Line rate with every quantum at `QUANTUM_MIN` (1,024 bytes), ten ports, 64- and 1,518-byte frames over six best-effort classes, egress ports taking in step or freely, and 1,533-byte frames of one class | no loss | 1.0000 Gb/s on every egress port in all four runs, no ingress stall; 390 frames per run checked against a 1 Gb/s MAC's first-beat deadline, none late, 100 to 160 of them after a take that needed two round-robin passes | `make test` (`test_quantum.py`) |
 | Duplicate discard with the table 75% occupied | no duplicate, no false discard | 3,072 live entries, 3,000 second copies: 0 duplicates, 0 false discards, 0 stash overflows | `make test` (`tb_ddt`, `test_occupancy`) |
 | Lossless frame to an idle port, last byte in to first byte out | 40 cycles | 21 to 25 cycles; 22 in the plan's worst case (redundant GOOSE to nine ports meeting nine best-effort frame ends). The same with byte-paced (`mac`) ingress | `make test` (`test_idle_port_latency`, `test_worst_case_latency`) |
-| GOOSE frame to idle port 7 behind frames of its port that wait for own post credits: seven edge ports send 9, 12 or 30 rounds of 60-byte frames to the interlinks at the full stream rate in HSR mode | 40 cycles | 21 cycles to port 7 alone, 27 and 28 to port 7 and the ring after 9 and 12 rounds. Not met after 30 rounds: 46 and 56 cycles | `make test` (`test_lossless_behind_post_wait`) |
+| GOOSE frame to idle port 7 behind frames of its port that wait for own post credits: seven edge ports send 9, 12 or 30 rounds of 60-byte frames to the interlinks at the full stream rate in HSR mode | 40 cycles | 21 cycles to port 7 alone, 22, 22 and 25 to port 7 and the ring after 9, 12 and 30 rounds | `make test` (`test_lossless_behind_post_wait`) |
 | Lossless frame to idle port 7 from an edge port whose frames wait for own post credits, seven other edge ports sending 12 rounds to the interlinks at the full stream rate: behind a parked best-effort frame of its class (class 4 made lossless in between), or an SV frame behind a parked GOOSE frame for the ring while GOOSE frames of the other seven ports wait for credits too | 40 cycles | in order behind the parked frame of its class, 7 cycles after that frame left port 7; SV frame 39 cycles | `make test` (`test_lossless_meets_parked_frame`) |
 | Three GOOSE frames from edge ports 0, 1 and 2 to the ring and to idle ports 5, 6 and 7, ending in one cycle, each behind two frames of its port for the ring that wait for own post credits, after eight edge ports sent 10, 14 or 20 rounds of 60-byte frames to the interlinks at the full stream rate in HSR mode, at eight offsets in the round | 40 cycles | 29 to 37 cycles after 10 and 14 rounds. Not met after 20 rounds: 36 to 44 cycles. Not met with both interlinks bringing peer frames at the full stream rate: 30 to 49 cycles after 6 rounds, 50 to 68 after 10 rounds, some GOOSE frames then behind three frames | `make test` (`test_goose_behind_parked_frames`) |
 | GOOSE frame to idle port 7 behind a full park, all eight edge ports sending 60-byte frames to the interlinks at the full stream rate in HSR mode, at four offsets, while ports 1 to 7 send 0, 2, 6 or 12 rounds of GOOSE frames to the ring | 40 cycles | not met: 60 to 68 cycles with no GOOSE load. With it, 39 to 81 cycles after the last byte in, and up to 310 cycles after the cycle in which the last beat would have come in, the frame being held at its first beats for up to 229 cycles | `make test` (`test_goose_behind_full_park`) |
@@ -335,50 +335,39 @@ other problem it finds, or a pass, fails `make test`
   interlinks at the full stream rate, the waiting frames fit in the parks
   and no ingress port stalls (`test_own.py::test_own_post_burst[full]`). A
   longer burst fills the parks, and then the ingress ports can stall.
-- Target 4 is missed behind a long own-post wait. Frames that wait for a
-  post credit wait in a four-entry park per edge port, which a lossless
-  frame for the edge ports passes and which serves its head as lossless
-  for any other lossless frame behind it. When seven edge ports send thirty
-  rounds of 60-byte frames to the interlinks at the full stream rate in HSR
-  mode, more than four frames of a port wait, the GOOSE frame that follows
-  stays in the ingress port where the merge cannot see it, and it leaves
-  idle port 7 up to 46 cycles after its last byte (56 when it also goes to
-  the ring), against 40 (`test_own_load.py::test_lossless_behind_post_wait`).
-  The same test run outside the suite at 16, 20 and 24 rounds met the
-  target (at most 37 cycles), and at 27 rounds only the GOOSE frame to the
-  ring missed it (48 cycles). The table cannot
-  take posts at that rate whatever the credit count (microarchitecture
-  note, Own post waits). When all eight edge ports send 60-byte frames to
-  the interlinks at the full stream rate, a GOOSE frame of port 0 to idle
-  port 7 behind a full park leaves 60 to 68 cycles after its last byte
-  (`test_own_credit.py::test_goose_behind_full_park[0]`). When ports 1 to 7
-  also send 2, 6 or 12 rounds of GOOSE frames to the ring, their promoted
-  heads take the credits ahead of port 0, and most of the wait moves into
-  the ingress port. The GOOSE frame is held at its first beats with
-  `tready` low for up to 229 cycles and leaves 39 to 81 cycles after its
-  last byte in, but up to 172, 241 and 310 cycles after the cycle in which
-  its last beat would have come in unheld. That wait grows with the
-  lossless rounds of the other ports, and the 40-cycle check from the last
-  byte in does not see it. The fix needs the ingress port to tell the merge
-  that a lossless frame waits behind the descriptor it presents.
 - Target 4 can be missed by a lossless frame that waits for own post
-  credits in a park that holds all of its port's frames ahead of it. It
-  takes one credit for each frame ahead that posts, credits come at most
-  three in eight cycles, and promoted park heads of several ports share
-  them by age. Three GOOSE frames from ports 0, 1 and 2 to the ring and to
-  idle ports 5, 6 and 7, ending in one cycle, each behind two frames of its
-  port for the ring that still wait for credits, leave 29 to 37 cycles
-  after their last byte when the table serves posts alone and the eight
-  edge ports sent 10 or 14 rounds to the interlinks before, but 36 to 44
-  cycles after 20 rounds. When both interlinks also bring peer frames at
-  the full stream rate, whose lookups go ahead of the posts, they leave 30
-  to 49 cycles after it, and 50 to 68 cycles after a longer load that
-  leaves some of them behind three frames
-  (`test_own_credit.py::test_goose_behind_parked_frames`). An SV frame
-  behind one parked GOOSE frame that shares the credits with seven ports
-  takes 39 cycles in simulation
-  (`test_lossless_meets_parked_frame[lossless]`). The fix needs a different
-  point of the pipeline at which frames post.
+  credits, for itself or for frames of its port ahead of it. It takes one
+  credit for each frame ahead that posts, credits come at most three in
+  eight cycles (fewer while the interlinks bring lookups), and the promoted
+  frames of several ports share them by age. An ingress port flags a
+  lossless frame in its slots from its EtherType on, so its port's oldest
+  waiting frame is promoted before the lossless frame ends. With seven edge
+  ports sending thirty rounds of 60-byte frames to the interlinks at the
+  full stream rate in HSR mode, the GOOSE frame that follows leaves idle
+  port 7 21 cycles after its last byte, 25 when it also goes to the ring
+  (`test_own_load.py::test_lossless_behind_post_wait`). An SV frame behind
+  one parked GOOSE frame that shares the credits with seven ports takes
+  39 cycles (`test_lossless_meets_parked_frame[lossless]`). Several
+  lossless frames of different ports that each wait behind frames for the
+  ring have no bound (microarchitecture note, Own post waits), and the
+  table cannot take posts at the full stream rate of seven edge ports
+  whatever the credit count. A lossless frame that arrives while its port's
+  park and ingress slots are full, so that the port stalls, promotes
+  nothing until it has a slot. The lossless flag of the ingress port has had no
+  design review of its own.
+- Three GOOSE frames from edge ports 0, 1 and 2 to the ring and to idle
+  ports 5, 6 and 7, ending in one cycle, each behind two frames of its port
+  for the ring that still wait for credits, leave 29 to 38 cycles after
+  their last byte when the table serves posts alone. When both interlinks
+  also bring peer frames at the full stream rate, whose lookups go ahead of
+  the posts, they miss target 4: up to 42 cycles after six load rounds and
+  56 after ten, which leave some of them behind three frames
+  (`test_own_credit.py::test_goose_behind_parked_frames[peers-*]`). The
+  last of them needs nine to twelve credits, so no order of the credits
+  among the ports meets 40 cycles. The fix needs a different point of the
+  pipeline at which frames post. Behind a full park with the other ports
+  sending GOOSE frames to the ring, the frame leaves 21 cycles after its
+  last byte (`test_goose_behind_full_park`).
 - The parks add about 4,300 flops to `kf_eof_pipe`, and an eligibility
   term and a three-way select ahead of its merge select. The unit has been
   synthesized with them only inside the full-size design (`make synth`),
