@@ -124,9 +124,9 @@ column is the requirement.
 | Duplicate discard with the table 75% occupied | no duplicate, no false discard | 3,072 live entries, 3,000 second copies: 0 duplicates, 0 false discards, 0 stash overflows | `make test` (`tb_ddt`, `test_occupancy`) |
 | Lossless frame to an idle port, last byte in to first byte out | 40 cycles | 21 to 25 cycles; 22 in the plan's worst case (redundant GOOSE to nine ports meeting nine best-effort frame ends). The same with byte-paced (`mac`) ingress | `make test` (`test_idle_port_latency`, `test_worst_case_latency`) |
 | GOOSE frame to idle port 7 behind frames of its port that wait for own post credits: seven edge ports send 9, 12 or 30 rounds of 60-byte frames to the interlinks at the full stream rate in HSR mode | 40 cycles | 21 cycles to port 7 alone, 22, 22 and 25 to port 7 and the ring after 9, 12 and 30 rounds | `make test` (`test_lossless_behind_post_wait`) |
-| Lossless frame to idle port 7 from an edge port whose frames wait for own post credits, seven other edge ports sending 12 rounds to the interlinks at the full stream rate: behind a parked best-effort frame of its class (class 4 made lossless in between), or an SV frame behind a parked GOOSE frame for the ring while GOOSE frames of the other seven ports wait for credits too | 40 cycles | in order behind the parked frame of its class, 7 cycles after that frame left port 7; SV frame 39 cycles | `make test` (`test_lossless_meets_parked_frame`) |
-| Three GOOSE frames from edge ports 0, 1 and 2 to the ring and to idle ports 5, 6 and 7, ending in one cycle, each behind two frames of its port for the ring that wait for own post credits, after eight edge ports sent 10, 14 or 20 rounds of 60-byte frames to the interlinks at the full stream rate in HSR mode, at eight offsets in the round | 40 cycles | 29 to 37 cycles after 10 and 14 rounds. Not met after 20 rounds: 36 to 44 cycles. Not met with both interlinks bringing peer frames at the full stream rate: 30 to 49 cycles after 6 rounds, 50 to 68 after 10 rounds, some GOOSE frames then behind three frames | `make test` (`test_goose_behind_parked_frames`) |
-| GOOSE frame to idle port 7 behind a full park, all eight edge ports sending 60-byte frames to the interlinks at the full stream rate in HSR mode, at four offsets, while ports 1 to 7 send 0, 2, 6 or 12 rounds of GOOSE frames to the ring | 40 cycles | not met: 60 to 68 cycles with no GOOSE load. With it, 39 to 81 cycles after the last byte in, and up to 310 cycles after the cycle in which the last beat would have come in, the frame being held at its first beats for up to 229 cycles | `make test` (`test_goose_behind_full_park`) |
+| Lossless frame to idle port 7 from an edge port whose frames wait for own post credits, seven other edge ports sending 12 rounds to the interlinks at the full stream rate: behind a parked best-effort frame of its class (class 4 made lossless in between), or an SV frame behind a parked GOOSE frame for the ring while GOOSE frames of the other seven ports wait for credits too | 40 cycles | in order behind the parked frame of its class, 8 cycles after that frame left port 7; SV frame 39 cycles | `make test` (`test_lossless_meets_parked_frame`) |
+| Three GOOSE frames from edge ports 0, 1 and 2 to the ring and to idle ports 5, 6 and 7, ending in one cycle, each behind two frames of its port for the ring that wait for own post credits, after eight edge ports sent 10, 14 or 20 rounds of 60-byte frames to the interlinks at the full stream rate in HSR mode, at eight offsets in the round | 40 cycles | at most 30, 29 and 38 cycles after 10, 14 and 20 rounds. Not met with both interlinks bringing peer frames at the full stream rate: up to 42 cycles after 6 rounds and 56 after 10 rounds, some GOOSE frames then behind three frames | `make test` (`test_goose_behind_parked_frames`) |
+| GOOSE frame to idle port 7 behind a full park, all eight edge ports sending 60-byte frames to the interlinks at the full stream rate in HSR mode, at four offsets, while ports 1 to 7 send 0, 2, 6 or 12 rounds of GOOSE frames to the ring | 40 cycles | 21 cycles with and without the GOOSE load of the other ports | `make test` (`test_goose_behind_full_park`) |
 | Lossless frame to a busy port | one maximum-size frame | 376 cycles, 381 with byte-paced (`mac`) ingress, limit 426 | `make test` (`test_busy_port_latency`) |
 | Lossless frame to an idle port, ten 65-byte lossless frames ending in one cycle while eight busy ports pick their next frames together | 40 cycles | first cells split over both banks: 33 to 36 cycles to idle port 1 over the nine sources, 32 to 34 to port 0. All ten first cells in one bank: 32 to 36 cycles to idle port 1, 34 to 35 to port 0, over both banks and the nine sources. With byte-paced ingress (`mac`), split: 28 to 37 cycles to port 1, 28 to 37 to port 0. In one bank: 32 to 36 cycles to port 1, 32 to 36 to port 0. In all 54 sets every frame to a busy port is taken by the first pick window that opens more than 31 cycles after its last byte in | `make test` (`test_idle_port_pick_collision`, `test_idle_port_pick_collision_one_bank`) |
 | Lossless frame to an idle port, every port idle: ten 65-byte GOOSE frames, one from each port to another, first and last beats in one cycle, random destinations, 200 rounds per set, with the ten first cells split over both banks, all in bank 0 or all in bank 1 | 40 cycles | At 1 Gb/s ingress and egress, with the ingress beats spread over the wire time or handed over once their bytes are in: 23 to 37 cycles split, 21 to 35 in bank 0 and in bank 1. At the full AXI rate both ways: 25 to 39 cycles split, 23 to 37 in bank 0 and in bank 1 | `make test` (`test_ten_idle_ports`, `test_ten_idle_ports_one_bank`) |
