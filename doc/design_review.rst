@@ -790,3 +790,121 @@ cases below. The first change was taken out again because of its fault.
        problem fails the test.
      - A planted frame loss in a copy of the testbench made all listed tests
        fail (verification note)
+
+Lossless wait flag
+------------------
+
+The flag by which an ingress port shows a lossless frame in its slots
+(``o_lossless_wait``), and the promotion that it drives in the merge, were
+reviewed from the requirements, the microarchitecture note and the
+specification, with no RTL read. The figures are the reviewer's, worked by
+hand from the documents, and none of the faults below is fixed in the design
+yet. L is the cycle of the last beat in.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - HSR mode. After a load of 60-byte frames for interlink 9 at the full
+       stream rate, ports 0 to 6 each have four frames parked and none in
+       their slots, and the post queue is full. Each of them then receives
+       a 300-byte GOOSE frame for edge port 7, which will pass its park
+       once presented. About 20
+       cycles into these frames, port 7 ends a 60-byte GOOSE frame X for
+       interlink 8 and idle port 1, with nothing of its own port ahead. X
+       parks at about L + 4. The seven park heads are flagged, promoted and
+       older than X, so they take the next seven credits and X gets the
+       eighth. At three credits in eight cycles that comes 19 to 22 cycles
+       later, and X leaves port 1 at L + 39 to L + 42 by the budget's 20
+       cycles alone (21 to 24 measured). With a peer frame on interlink 9
+       every 15 cycles the posts get about 0.31 slots a cycle and X leaves
+       at about L + 46. Before the change the heads were third-tier and X
+       took the next credit, leaving by about L + 30. The seven GOOSE
+       frames gain nothing from the promotion.
+     - medium
+     - None yet. X waits for its own credit, so the specification's bound
+       does not cover it, but target 4 of the requirements is missed where
+       it was met before. Proposal: within the credit tier, a lossless
+       frame that spends a credit itself goes ahead of a promoted frame that
+       is not lossless. Another way is to flag only a lossless frame that
+       cannot pass the park, one bound for an interlink or one with more
+       frames ahead of it than the park has room for.
+     - New test in ``test_own_credit.py`` with the case above, once with
+       the table serving posts alone and once with the peer frames on
+       interlink 9. Expected: X leaves port 1 within 40 cycles of its last
+       byte in (target 4), and every frame for the ring is delivered once
+       with the numbers of each port in arrival order.
+   * - HSR mode. Edge ports 0 to 7 each have a best-effort frame for
+       interlink 9 at the park head waiting for a credit, with six
+       best-effort frames for edge ports behind it (three parked, one
+       presented and two in the slots) and a GOOSE frame last, past its
+       EtherType, so every edge port is flagged. Interlink 8 sends a
+       best-effort HSR frame B and then a GOOSE frame G for idle port 1 at
+       the full stream rate, so B ends at L - 15. Once a head gets its
+       credit, its port offers six promoted frames that need no credit,
+       and the credits come back every few cycles, so the edge ports keep
+       the first two tiers busy for about 60 picks. B is third-tier and is
+       not picked meanwhile, and a promoted pick also takes its place while
+       it waits for its lookup. The interlink presents G only after B's
+       lookup, so G leaves port 1 about 60 cycles or more after its last
+       byte in. G is an interlink frame within the load limit, so the
+       specification's 40-cycle bound applies. Before the change the six
+       frames were third-tier by age, and B, older than each new head,
+       waited for at most one frame of each port.
+     - medium
+     - None yet. Proposal: the merge uses the flags of the interlinks as
+       well. While an interlink's flag is set, its presented frame is
+       picked in the second tier by age, and a younger promoted pick does
+       not take its place while it waits for its lookup. B then waits for
+       at most one frame of each edge port and for the lossless frames.
+     - New top-level test with the case above, with the start of B swept
+       over the cycles in which the edge ports' frames are taken. Expected:
+       G leaves port 1 within 40 cycles of its last byte in every run
+       (specification, Latency), and B and G are each delivered once.
+   * - The specification counts a lossless frame held in the ingress port
+       from the cycle after the beat that completes its EtherType. For an
+       untagged 60-byte frame at the full stream rate, with its first beat
+       in F, its fourth beat in F + 3 and its last in F + 14, that is F + 4,
+       ten cycles before the last beat. The note starts the promotion 8
+       cycles before the last byte, which is F + 6. A model built from the
+       specification promotes the park head two cycles earlier, so a credit
+       that comes back in F + 4 or F + 5 goes to a different port.
+     - low
+     - The specification gives the first cycle of the promotion as the note
+       does, counted from the accepted beat, with the cycles of the flag
+       flop and of the merge, and the note's example uses the same count.
+     - Unit test of the ingress port with GOOSE frames at the full stream
+       rate, untagged, with a VLAN tag and with VLAN and HSR tags. Expected:
+       the first cycle of ``o_lossless_wait`` and of the promotion as the
+       specification states.
+   * - The flag is set only for a lossless frame with no drop cause, while
+       the specification counts every lossless frame held in the port. A
+       GOOSE frame with an empty destination mask behind port 0's park
+       never sets the flag, and one that ends with the error flag clears it
+       at ``tlast``, but by the specification both make port 0's park head
+       a lossless pick from their EtherType on, so its credits are shared
+       by age with the heads of other ports in the model and not in the
+       design.
+     - low
+     - The specification's rows say that a lossless frame in the port
+       counts only until a cause to drop it is known (see Errors), and that
+       the hold-off, which is known only in the pipeline, does not stop it.
+     - Unit test of the ingress port with a GOOSE frame for each cause in
+       Errors. Expected: ``o_lossless_wait`` as the corrected rule states.
+   * - The new row for a presented best-effort frame with a lossless frame
+       behind it says that this lossless frame waits for no best-effort
+       frame of another port. Ports 0 and 3 both present best-effort frames
+       for edge port 5, port 3's one cycle older, while the merge takes a
+       burst of lossless frames, and each has a GOOSE frame past its
+       EtherType behind. Both frames are promoted and port 3's goes first
+       by age, so port 0's GOOSE frame waits for a best-effort frame of
+       another port.
+     - low
+     - Reword: the lossless frame waits only for lossless frames and for
+       frames of other ports picked as lossless, which share the second
+       tier by age.
+     - None of its own (wording)
