@@ -833,11 +833,12 @@ yet. L is the cycle of the last beat in.
        is not lossless. Another way is to flag only a lossless frame that
        cannot pass the park, one bound for an interlink or one with more
        frames ahead of it than the park has room for.
-     - New test in ``test_own_credit.py`` with the case above, once with
+     - ``test_own_credit.py::test_goose_behind_promoted_heads``, once with
        the table serving posts alone and once with the peer frames on
        interlink 9. Expected: X leaves port 1 within 40 cycles of its last
        byte in (target 4), and every frame for the ring is delivered once
-       with the numbers of each port in arrival order.
+       with the numbers of each port in arrival order. Not met: 40 to 42
+       cycles, 44 to 47 with the peer frames (known issue).
    * - HSR mode. Edge ports 0 to 7 each have a best-effort frame for
        interlink 9 at the park head waiting for a credit, with six
        best-effort frames for edge ports behind it (three parked, one
@@ -861,10 +862,12 @@ yet. L is the cycle of the last beat in.
        picked in the second tier by age, and a younger promoted pick does
        not take its place while it waits for its lookup. B then waits for
        at most one frame of each edge port and for the lossless frames.
-     - New top-level test with the case above, with the start of B swept
-       over the cycles in which the edge ports' frames are taken. Expected:
-       G leaves port 1 within 40 cycles of its last byte in every run
-       (specification, Latency), and B and G are each delivered once.
+     - ``test_own_credit.py::test_interlink_goose_behind_promoted_ports``,
+       with the start of B swept over the cycles in which the edge ports'
+       frames are taken. Expected: G leaves port 1 within 40 cycles of its
+       last byte in every run (specification, Latency), and B and G are each
+       delivered once. Not met at three of six offsets: 44 to 50 cycles
+       (known issue).
    * - The specification counts a lossless frame held in the ingress port
        from the cycle after the beat that completes its EtherType. For an
        untagged 60-byte frame at the full stream rate, with its first beat

@@ -313,7 +313,17 @@ Test plan
        the ring, with and without peer frames on both interlinks. A GOOSE
        frame to an idle port sits behind a full park while the other ports
        send best-effort or GOOSE frames to the ring. Each case sweeps its
-       offset in the round
+       offset in the round. A GOOSE frame from port 7 to interlink 8 and an
+       idle port ends while ports 0 to 6, after a load for interlink 9, each
+       have frames waiting for credits and a 300-byte GOOSE frame coming in,
+       with the table serving posts alone and with a peer frame on
+       interlink 9 every 15 cycles. An HSR GOOSE frame from interlink 8 to
+       an idle port follows a best-effort HSR frame while every edge port
+       has six best-effort frames and a GOOSE frame behind a park head that
+       waits for a credit, with the start of the best-effort frame swept
+       over six offsets. A read of ``NODE_SEQ`` at the last beat of the
+       interlink or lossless frame shows which frames still waited for a
+       credit then, and each run fails when its case is not reached
    * - ``test_pause_map.py``
      - two lossless classes on one wire priority handing XOFF over, by a
        headroom cell and by crossing ``XOFF``, at distances of -60 to +54
