@@ -307,8 +307,9 @@ def test_goose_behind_promoted_heads(bench, ring):
     own. X must leave port 1 within the latency limit of its last byte in. With peers,
     interlink B brings a peer frame every 15 cycles, whose lookups go ahead of the posts.
     NODE_SEQ is read at X's last beat. Every sender must still have a frame without its
-    number then, or the run misses its case. The figures count the frames numbered
-    between that read and X, and the frames of each sender numbered after X."""
+    number then, or the run misses its case. The figures count the frames of each sender
+    without a number at the read, the frames numbered between the read and X, and the
+    frames of each sender numbered after X."""
     start_hsr(bench)
     cases = []
     for trial, rounds in enumerate(HEAD_LOADS):
@@ -340,6 +341,7 @@ def test_goose_behind_promoted_heads(bench, ring):
     latencies = []
     read_lag = []
     taken_ahead = []
+    waiting_at_end = []
     waiting_after = []
     gooses_in = []
     for trial, rounds, gooses, frame, goose, mark in cases:
@@ -365,6 +367,7 @@ def test_goose_behind_promoted_heads(bench, ring):
                    for index in range(rounds)]
             unnumbered.append(sum(after_read(value, read.data) for value in own))
             after.append(sum(after_read(value, number) for value in own))
+        waiting_at_end.append(unnumbered)
         waiting_after.append(after)
         spans = [ended[(port, sent.index)] for port, sent in zip(HEAD_SENDERS, gooses)]
         coming = sum(span.first < arrival.last < span.last for span in spans)
@@ -381,6 +384,7 @@ def test_goose_behind_promoted_heads(bench, ring):
     figure(f"{key}_max", max(latencies, default=-1), "cycles")
     figure(f"{key}_latencies", latencies, "cycles")
     figure(f"{key}_seq_read_after_last_byte", read_lag, "cycles")
+    figure(f"{key}_sender_frames_unnumbered_at_read", waiting_at_end, "frames")
     figure(f"{key}_numbered_between_read_and_x", taken_ahead, "frames")
     figure(f"{key}_sender_frames_numbered_after_x", waiting_after, "frames")
     figure(f"{key}_sender_gooses_coming_in_at_x_end", gooses_in, "ports")

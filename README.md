@@ -127,7 +127,7 @@ column is the requirement.
 | Lossless frame to idle port 7 from an edge port whose frames wait for own post credits, seven other edge ports sending 12 rounds to the interlinks at the full stream rate: behind a parked best-effort frame of its class (class 4 made lossless in between), or an SV frame behind a parked GOOSE frame for the ring while GOOSE frames of the other seven ports wait for credits too | 40 cycles | in order behind the parked frame of its class, 8 cycles after that frame left port 7; SV frame 39 cycles | `make test` (`test_lossless_meets_parked_frame`) |
 | Three GOOSE frames from edge ports 0, 1 and 2 to the ring and to idle ports 5, 6 and 7, ending in one cycle, each behind two frames of its port for the ring that wait for own post credits, after eight edge ports sent 10, 14 or 20 rounds of 60-byte frames to the interlinks at the full stream rate in HSR mode, at eight offsets in the round | 40 cycles | at most 30, 29 and 38 cycles after 10, 14 and 20 rounds. Not met with both interlinks bringing peer frames at the full stream rate: up to 42 cycles after 6 rounds and 56 after 10 rounds, some GOOSE frames then behind three frames | `make test` (`test_goose_behind_parked_frames`) |
 | GOOSE frame to idle port 7 behind a full park, all eight edge ports sending 60-byte frames to the interlinks at the full stream rate in HSR mode, at four offsets, while ports 1 to 7 send 0, 2, 6 or 12 rounds of GOOSE frames to the ring | 40 cycles | 21 cycles with and without the GOOSE load of the other ports | `make test` (`test_goose_behind_full_park`) |
-| GOOSE frame X from port 7 to interlink 8 and idle port 1, nothing of its port ahead, ending while ports 0 to 6 each have frames for interlink 9 waiting for own post credits (after 20, 24, 28 or 32 rounds of 60-byte frames at the full stream rate in HSR mode) and a 300-byte GOOSE frame to port 7 coming in | 40 cycles | not met. 40 to 42 cycles with the table serving posts alone, 44 to 47 with a peer frame on interlink 9 every 15 cycles. Every sender still had 2 to 5 frames numbered after X, and 10 or 11 frames took numbers between a read of `NODE_SEQ` 3 cycles after X's last beat and X | `make test` (`test_goose_behind_promoted_heads`) |
+| GOOSE frame X from port 7 to interlink 8 and idle port 1, nothing of its port ahead, ending while ports 0 to 6 each have frames for interlink 9 waiting for own post credits (after 20, 24, 28 or 32 rounds of 60-byte frames at the full stream rate in HSR mode) and a 300-byte GOOSE frame to port 7 coming in | 40 cycles | not met. 40 to 42 cycles with the table serving posts alone, 44 to 47 with a peer frame on interlink 9 every 15 cycles. At a read of `NODE_SEQ` 3 cycles after X's last beat every sender still had 3 to 7 frames without a number, and 10 or 11 frames took numbers between that read and X | `make test` (`test_goose_behind_promoted_heads`) |
 | HSR GOOSE frame G from interlink 8 to idle port 1 right behind a best-effort HSR frame B, while all eight edge ports each have a frame for interlink 9 waiting for a credit at the park head, six best-effort frames and a GOOSE frame behind it (after 17 rounds of 60-byte frames), B starting at six offsets | 40 cycles | not met. 22 to 38 cycles at offsets 70, 86 and 92. 50, 47 and 44 cycles at offsets 74, 77 and 80, where B left port 0 54 to 62 cycles after its last byte against 21 to 22 when it starts earlier | `make test` (`test_interlink_goose_behind_promoted_ports`) |
 | Lossless frame to a busy port | one maximum-size frame | 376 cycles, 381 with byte-paced (`mac`) ingress, limit 426 | `make test` (`test_busy_port_latency`) |
 | Lossless frame to an idle port, ten 65-byte lossless frames ending in one cycle while eight busy ports pick their next frames together | 40 cycles | first cells split over both banks: 33 to 36 cycles to idle port 1 over the nine sources, 32 to 34 to port 0. All ten first cells in one bank: 32 to 36 cycles to idle port 1, 34 to 35 to port 0, over both banks and the nine sources. With byte-paced ingress (`mac`), split: 28 to 37 cycles to port 1, 28 to 37 to port 0. In one bank: 32 to 36 cycles to port 1, 32 to 36 to port 0. In all 54 sets every frame to a busy port is taken by the first pick window that opens more than 31 cycles after its last byte in | `make test` (`test_idle_port_pick_collision`, `test_idle_port_pick_collision_one_bank`) |
