@@ -40,6 +40,11 @@ endif
 # and the per-port request flops and picks shrink to five ports.
 ifeq ($(KF_UNIT),kf_buf_mgr)
 export VERILOG_TOP_PARAMS = NUM_PORTS 5
+# The sixteen bank macros stand in two blocks of two columns and four rows
+# beside the logic, and every data pin faces an 80 um channel between rows.
+# The global route overflowed in those channels (capacity 0 in the gcells
+# over the macros), so the rows get 200 um channels free of cells.
+export MACRO_PLACE_HALO = 40 100
 endif
 # The duplicate discard table has 43,000 cells at full size, and its two
 # full-size runs stopped in global route. It is laid out with 8 stash
