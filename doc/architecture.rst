@@ -83,7 +83,7 @@ Path of a frame
    pipeline frees their cells and counts them.
 5. The frame pipeline picks one descriptor per cycle, lossless first, into
    its take register, and the ingress port sees its ready in the next cycle.
-   An edge port's descriptor counts as lossless while a lossless frame waits
+   A port's oldest descriptor is promoted while a lossless frame waits
    behind it in the port (see Own post waits).
    A redundant frame from an interlink looks up the table from the take
    register and waits there until the table is ready, which holds every later
@@ -149,26 +149,27 @@ a frame never shares a queue with a parked frame, and it takes no sequence
 number and posts nothing, so the frames of one port keep their order within
 a class, and the numbers of one port keep the arrival order. Any other
 lossless frame, parked, at the port or still in the ingress port, waits its
-turn. The park head then competes as lossless, so that it gets the next
-credit and the lossless frame behind it follows a few cycles later. Like a
-lossless pick, a promoted head may take the place of a best-effort lookup
-that waits in the take register. The promotion is only a matter of the
-merge. Admission, the queues and the counters still see the head by its own
+turn. The park head is then promoted, so that it gets a credit ahead of
+the heads of other ports and the lossless frame behind it follows a few
+cycles later. The promotion is only a matter of the merge. Admission, the queues and the counters still see the head by its own
 class.
 
 The merge sees one descriptor of each port, but a burst can leave more
 frames in the ingress port, which keeps four frames in its slots besides the
 one it presents. So each ingress port also drives a flag
 (``o_lossless_wait``) that is set while any of its slots holds a lossless
-frame with no drop cause. The flag comes from a flop and is set from the
-cycle after the beat that completes the frame's EtherType, so the promotion
-starts before the frame ends, 8 cycles before the last byte of a 60-byte
-untagged frame at the full stream rate. While it is set, the merge promotes
+frame with no drop cause found in the port. The parser sets the slot's class
+in the cycle after the port accepted the beat that completes the EtherType,
+and the flag comes from a flop one cycle later, so the merge sees it in the
+third cycle after that beat was accepted. For a 60-byte untagged frame at
+the full stream rate that is 8 cycles before its last beat. A cause found in
+the port (a start bit, the error flag, framing, length or an empty
+destination mask) clears the flag in the same way, and the hold-off, which
+only the pipeline knows, does not. While the flag is set, the merge promotes
 the port's park head, or the presented descriptor when nothing is parked.
-A promoted frame that is not lossless always goes into the tier of frames
-that spend a credit, so it never goes ahead of a lossless frame that spends
-none. The merge uses the flag of the edge ports only. An interlink has no
-park, and its frames do not wait for credits.
+The interlinks drive the flag too, and since they have no park it promotes
+their presented frame, which is usually a best-effort frame waiting for its
+lookup with a GOOSE or SV frame behind it.
 
 For example, seven edge ports send thirty rounds of 60-byte frames to the
 ring at the full stream rate, and port 0 follows with a GOOSE frame to idle
@@ -185,21 +186,50 @@ and 22 cycles (``test_own_load.py::test_lossless_behind_post_wait``,
 
 A lossless frame that cannot pass waits for one credit for every frame ahead
 of it that posts, and for its own when it posts too. Credits come back at
-most three in eight cycles, fewer while the interlinks bring lookups, and
-the heads of several ports share them by age, so this wait has no fixed
-bound. Several lossless frames of different ports that each wait behind
+most three in eight cycles, fewer while the interlinks bring lookups.
+Lossless frames for the ring take them first, and the promoted heads of
+several ports share the rest by age, so this wait has no fixed bound. A
+steady stream of lossless frames for the ring from other ports can hold a
+promoted head back for as long as it lasts. Several lossless frames of different ports that each wait behind
 frames for the ring can miss the 40 cycles, and so can one that waits behind
 many such frames while the table serves lookups. Two lossless frames that
 end in the same cycle therefore go one per cycle only when neither needs a
 credit.
 
-The merge picks in three tiers. Lossless frames that spend no credit go
-first, then lossless frames that spend one together with the promoted
-heads, then the rest, and each tier goes by age. A credit that a lower tier
-could have used stays for the next cycle. We do this because a promoted head
-or a lossless frame for the ring is an extra lossless pick, and in the
+The merge picks in four tiers, each by age: lossless frames that spend no
+credit, lossless frames that spend one, promoted frames, and then every
+frame. A credit that a lower tier could have used stays for the next cycle.
+A lossless frame for the ring is an extra lossless pick, and in the
 collisions of the latency budget one such pick in the cycle the last frame
-is offered would add a cycle to them.
+is offered would add a cycle to them, so it goes after the quick ones. It
+goes ahead of the promoted frames because otherwise a GOOSE frame for the
+ring and an idle port, with nothing of its own port ahead, would wait for
+the older park heads of every port with a lossless frame behind it, one
+credit each.
+
+A promoted frame that spends a credit is limited by the credits, three in
+eight cycles at most, but one that spends none is limited only by the pick
+rate. Six best-effort frames behind each of eight promoted park heads would
+then keep the third tier busy for about 60 picks, and a best-effort frame
+of an interlink, with a GOOSE frame behind it, would wait for all of them.
+So after a promoted frame that spends no credit is picked from the third
+tier, a flop (``yield_r``) moves such frames into the fourth tier, where
+they compete by age, until a frame is picked there. Between two picks by
+age at most one promoted frame that spends no credit goes ahead. A frame
+that is not lossless therefore waits for the lossless picks, for promoted
+picks that spend a credit, for at most one frame of each port older than
+it, and for at most one promoted frame that spends no credit before each of
+those and before itself. A promoted frame waits for the lossless picks, for
+at most one frame of each older promoted port, and for at most one pick by
+age after each promoted pick that spends no credit, so a lossless frame
+behind k such frames of its port waits for at most about 2k picks when no
+other port is promoted.
+
+Only a pick that is lossless itself may take the place of a best-effort
+lookup that waits in the take register. A promoted pick waits for the table
+slot instead, which is a few cycles. The displaced frame keeps its port's
+age, because the merge counts its port as waiting while the lookup is held,
+so it is picked again ahead of every frame that arrived after it.
 
 A burst long enough to fill the park and the ingress slots stalls the
 port's stream. A lossless frame that arrives then is not in a slot yet, so
@@ -210,11 +240,14 @@ In simulation the merge tags every descriptor a port hands over with the
 port's next number, and a queue beside each park keeps the tags of its
 frames. Assertions check that the picks of one port rise in tag within a
 class and among the frames bound for an interlink, and that no pick passes
-a parked lossless frame. Another assertion checks that no credit-spending or
-promoted pick goes ahead of a lossless frame that spends none, and one more
-that a promoted best-effort pick comes from an edge port with a lossless
-frame parked, presented or flagged. The ingress port checks that every
-lossless frame it keeps is flagged before its descriptor is built.
+a parked lossless frame. Others check that a lossless pick that spends a
+credit never goes ahead of a lossless frame that spends none, that no
+promoted pick goes ahead of a lossless frame, that a best-effort frame
+picked ahead of an older frame comes from a port with a lossless frame
+parked, presented or flagged, and that between two picks by age at most one
+best-effort frame that spends no credit goes ahead of an older one. The
+ingress port checks that every lossless frame it keeps is flagged before
+its descriptor is built.
 
 Redundancy mode of a frame
 --------------------------

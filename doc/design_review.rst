@@ -533,8 +533,8 @@ worked by hand from the documents. L is the cycle of the last beat in.
        (21 and 25 cycles),
        ``test_own_credit.py::test_goose_behind_full_park`` (21 cycles) and
        ``test_own_credit.py::test_goose_behind_parked_frames`` (29 to 38
-       cycles with the table serving posts alone, known failures at 42 and
-       56 cycles with peer frames on both interlinks)
+       cycles with the table serving posts alone, known failures at 43 and
+       57 cycles with peer frames on both interlinks)
    * - The specification said the oldest parked frame is served as lossless
        while a lossless frame waits behind the parked frames, but the note
        said the merge cannot see a lossless frame still in the ingress port.
@@ -798,8 +798,7 @@ The flag by which an ingress port shows a lossless frame in its slots
 (``o_lossless_wait``), and the promotion that it drives in the merge, were
 reviewed from the requirements, the microarchitecture note and the
 specification, with no RTL read. The figures are the reviewer's, worked by
-hand from the documents, and none of the faults below is fixed in the design
-yet. L is the cycle of the last beat in.
+hand from the documents. L is the cycle of the last beat in.
 
 .. list-table::
    :header-rows: 1
@@ -826,19 +825,17 @@ yet. L is the cycle of the last beat in.
        took the next credit, leaving by about L + 30. The seven GOOSE
        frames gain nothing from the promotion.
      - medium
-     - None yet. X waits for its own credit, so the specification's bound
-       does not cover it, but target 4 of the requirements is missed where
-       it was met before. Proposal: within the credit tier, a lossless
-       frame that spends a credit itself goes ahead of a promoted frame that
-       is not lossless. Another way is to flag only a lossless frame that
-       cannot pass the park, one bound for an interlink or one with more
-       frames ahead of it than the park has room for.
+     - The merge now picks in four tiers. A lossless frame that spends a
+       credit goes ahead of every promoted frame, so X takes the next
+       credit. The cost is that lossless frames for the ring from other
+       ports can hold a promoted head back while they last, which the
+       microarchitecture note states.
      - ``test_own_credit.py::test_goose_behind_promoted_heads``, once with
        the table serving posts alone and once with the peer frames on
        interlink 9. Expected: X leaves port 1 within 40 cycles of its last
        byte in (target 4), and every frame for the ring is delivered once
-       with the numbers of each port in arrival order. Not met: 40 to 42
-       cycles, 44 to 47 with the peer frames (known issue).
+       with the numbers of each port in arrival order. With the fix X
+       leaves 22 to 23 cycles after its last byte in both runs.
    * - HSR mode. Edge ports 0 to 7 each have a best-effort frame for
        interlink 9 at the park head waiting for a credit, with six
        best-effort frames for edge ports behind it (three parked, one
@@ -857,17 +854,25 @@ yet. L is the cycle of the last beat in.
        frames were third-tier by age, and B, older than each new head,
        waited for at most one frame of each port.
      - medium
-     - None yet. Proposal: the merge uses the flags of the interlinks as
-       well. While an interlink's flag is set, its presented frame is
-       picked in the second tier by age, and a younger promoted pick does
-       not take its place while it waits for its lookup. B then waits for
-       at most one frame of each edge port and for the lossless frames.
+     - Three changes in the merge. The interlinks' flags promote their
+       presented frame. After a promoted frame that spends no credit is
+       picked ahead of the age order, frames like it compete by age until
+       a frame is picked by age, so between two picks by age at most one of
+       them goes ahead of an older frame. Only a pick that is lossless
+       itself takes the place of a waiting lookup, and the displaced frame
+       keeps its age. B then waits for the lossless picks, the promoted
+       picks that spend a credit, at most one frame of each older port and
+       at most one promoted frame before each of those (specification,
+       Order and meetings). Since a promoted head no longer takes the place
+       of a lookup, the known failures of
+       ``test_goose_behind_parked_frames`` with peer frames rose by one
+       cycle, to 43 and 57.
      - ``test_own_credit.py::test_interlink_goose_behind_promoted_ports``,
        with the start of B swept over the cycles in which the edge ports'
        frames are taken. Expected: G leaves port 1 within 40 cycles of its
-       last byte in every run (specification, Latency), and B and G are each
-       delivered once. Not met at three of six offsets: 44 to 50 cycles
-       (known issue).
+       last byte in every run (specification, Latency), and B and G are
+       each delivered once. With the fix G leaves 21 to 27 cycles after its
+       last byte at all six offsets, and B 22 to 38 cycles after its own.
    * - The specification counts a lossless frame held in the ingress port
        from the cycle after the beat that completes its EtherType. For an
        untagged 60-byte frame at the full stream rate, with its first beat
@@ -877,13 +882,15 @@ yet. L is the cycle of the last beat in.
        specification promotes the park head two cycles earlier, so a credit
        that comes back in F + 4 or F + 5 goes to a different port.
      - low
-     - The specification gives the first cycle of the promotion as the note
-       does, counted from the accepted beat, with the cycles of the flag
-       flop and of the merge, and the note's example uses the same count.
+     - The design promotes from the third cycle after the port accepts the
+       beat that completes the EtherType (one cycle for the entry register
+       and parser, one for the slot, one for the flag flop), which is F + 6
+       in the example. The specification now states this, with the example
+       of 8 cycles before the last beat, and so does the note.
      - Unit test of the ingress port with GOOSE frames at the full stream
        rate, untagged, with a VLAN tag and with VLAN and HSR tags. Expected:
        the first cycle of ``o_lossless_wait`` and of the promotion as the
-       specification states.
+       specification states. Not written yet.
    * - The flag is set only for a lossless frame with no drop cause, while
        the specification counts every lossless frame held in the port. A
        GOOSE frame with an empty destination mask behind port 0's park
@@ -893,11 +900,15 @@ yet. L is the cycle of the last beat in.
        by age with the heads of other ports in the model and not in the
        design.
      - low
-     - The specification's rows say that a lossless frame in the port
-       counts only until a cause to drop it is known (see Errors), and that
-       the hold-off, which is known only in the pipeline, does not stop it.
+     - The specification's row now says that a lossless frame in the port
+       stops counting from the third cycle after the port finds a start
+       bit, the error flag, a framing fault, a length over ``MAX_LEN`` or an
+       empty mask in it, that a frame with an empty mask never counts, and
+       that causes found in the pipeline, the hold-off among them, do not
+       stop it.
      - Unit test of the ingress port with a GOOSE frame for each cause in
        Errors. Expected: ``o_lossless_wait`` as the corrected rule states.
+       Not written yet.
    * - The new row for a presented best-effort frame with a lossless frame
        behind it says that this lossless frame waits for no best-effort
        frame of another port. Ports 0 and 3 both present best-effort frames
@@ -907,7 +918,8 @@ yet. L is the cycle of the last beat in.
        by age, so port 0's GOOSE frame waits for a best-effort frame of
        another port.
      - low
-     - Reword: the lossless frame waits only for lossless frames and for
-       frames of other ports picked as lossless, which share the second
-       tier by age.
+     - The row is replaced by one for frames that compete in the same
+       cycle, which gives the four tiers and what a frame that is not
+       lossless waits for. Ports 0 and 3 are both promoted, so port 3's
+       older frame goes first and port 0's GOOSE frame waits for it.
      - None of its own (wording)

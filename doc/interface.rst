@@ -639,39 +639,55 @@ Order and meetings
        lossless, goes to no interlink, and none of the waiting frames is
        lossless or of its class. Otherwise it joins them. While a waiting
        frame, the presented frame or a frame held in the port behind it is
-       lossless, the oldest waiting frame is picked as a lossless frame.
+       lossless, the oldest waiting frame is promoted (see the next rows).
        This applies only to the pipeline's pick and its credits. Admission,
        queues and counters treat every frame by its own class
-   * - Frames of one edge port beyond those four and the presented one
+   * - Frames of one port beyond those four and the presented one
      - They stay in the ingress port and reach the pipeline in order as the
        waiting frames leave. A lossless frame among them counts from the
-       cycle after the beat that completes its EtherType, and the oldest
-       waiting frame is then picked as lossless
-   * - An edge port's presented best-effort frame with a lossless frame
-       held behind it in the port, nothing waiting
-     - The presented frame is picked as lossless, after every lossless
-       frame that needs no own post credit and by age among those that need
-       one, so the lossless frame behind it waits for no best-effort frame
-       of another port
+       third cycle after the port accepts the beat that completes its
+       EtherType (the fourth beat of an untagged frame, the fifth with one
+       tag, the sixth with a VLAN and an HSR tag), later by the cycles that
+       beat waits with ``tready`` low. For a 60-byte untagged frame at the
+       full stream rate that is 8 cycles before its last beat. It stops
+       counting from the third cycle after the port finds a start bit in
+       it, the error flag, a framing fault, a length over ``MAX_LEN`` or an
+       empty destination mask (see Errors). A frame with an empty mask
+       never counts. Causes found in the pipeline, the hold-off among them,
+       do not stop it. While such a frame counts, the port's oldest waiting
+       frame, or its presented frame when none waits, is promoted. This
+       holds for the interlinks too, which have no waiting frames
+   * - Frames that compete in the same cycle
+     - The pipeline takes one per cycle in four tiers, and by age within a
+       tier, where a port's age is that of its oldest waiting or presented
+       frame: lossless frames that need no own post credit, lossless frames
+       that need one, promoted best-effort frames, then every frame. After
+       a promoted frame that needs no credit is taken from the third tier,
+       frames like it compete in the fourth until a frame is taken there.
+       So a frame that is not lossless waits for the lossless frames, for
+       promoted frames that need a credit, for at most one frame of each
+       older port, and for at most one promoted frame that needs no credit
+       before each of those and before itself
    * - A lossless frame that waits for an own post credit, for itself or for
        waiting frames ahead of it
      - The frames that post leave one per credit, so the lossless frame is
        taken after one credit for each of them and, when it posts, one for
-       itself. Frames of several ports picked as lossless share the credits
-       by age. For example, a GOOSE frame from port 0 to port 7 is taken at
-       once, ahead of port 0's waiting best-effort frames for the ring. A
-       GOOSE frame to port 7 and the ring is taken after them, and each of
-       them is picked as lossless
+       itself. A lossless frame that needs a credit takes it ahead of every
+       promoted frame. Promoted frames of several ports share the other
+       credits by age. For example, a GOOSE frame from port 0 to port 7 is
+       taken at once, ahead of port 0's waiting best-effort frames for the
+       ring. A GOOSE frame to port 7 and the ring is taken after them, and
+       each of them is promoted
    * - Two lossless frames ending in the same cycle
      - Taken one per cycle, lossless before best effort, when neither needs
        an own post credit. A lossless frame that needs none is taken ahead
-       of one that needs a credit and ahead of a frame picked as lossless
-       for a lossless frame behind it, which keeps the credit and is taken
-       in a later cycle. Otherwise the older goes first
+       of one that needs a credit, which keeps the credit and is taken in a
+       later cycle. Otherwise the older goes first
    * - A lossless frame and a best-effort redundant frame that waits for its
        duplicate discard lookup
      - The lossless frame goes first, and the best-effort frame waits for a
-       later table slot
+       later table slot with the age it had. A promoted frame or any other
+       frame that is not lossless does not take its place
 
 Latency
 -------

@@ -262,8 +262,8 @@ module kf_ing_port
 
   // Lossless frame behind the descriptor
   // The pipeline cannot see our slots, so while this is set it promotes the
-  // frame we present, or the oldest one it has parked for us. A frame counts
-  // from the cycle after its class point.
+  // frame we present, or the oldest one it has parked for us. The flag rises
+  // two cycles after the class point and falls two cycles after a drop cause.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       desc_valid_r    <= 1'b0;

@@ -10,9 +10,11 @@
 // age, and so are the later frames of its port, which frees the port for the
 // next descriptor. A lossless frame that goes to no interlink passes the
 // parked frames when none is lossless or of its class, and any other
-// lossless frame behind them, also one the ingress port still holds, lends
-// its priority to the head of the park. Lossless frames that spend no credit
-// go ahead of those that do.
+// lossless frame behind them, also one the ingress port still holds, promotes
+// the oldest frame of its port. The tiers are lossless frames that spend no
+// credit, lossless frames that spend one, promoted frames, and the rest by
+// age, where a promoted frame that spends no credit drops to the last tier
+// after each pick that put one ahead of the age order.
 module kf_eof_merge
   import kf_tm_pkg::*;
 #(
@@ -71,9 +73,11 @@ module kf_eof_merge
   logic        [NUM_PORTS-1:0]                lookup;
   logic        [NUM_PORTS-1:0]                lossless;
   logic        [NUM_PORTS-1:0]                urgent;
-  logic        [NUM_PORTS-1:0]                eligible_lossless;
+  logic        [NUM_PORTS-1:0]                own_lossless;
   logic        [NUM_PORTS-1:0]                spends;
+  logic        [NUM_PORTS-1:0]                eligible_lossless;
   logic        [NUM_PORTS-1:0]                eligible_quick;
+  logic        [NUM_PORTS-1:0]                eligible_promoted;
   logic        [NUM_PORTS-1:0]                present;
   logic        [NUM_PORTS-1:0]                behind;
   logic        [NUM_PORTS-1:0]                passes;
@@ -89,11 +93,15 @@ module kf_eof_merge
   desc_t       [NUM_PORTS-1:0]                candidate;
   logic                                       any_lossless;
   logic                                       any_quick;
+  logic                                       any_promoted;
+  logic                                       yield_r;
+  logic                                       yield_nxt;
   logic                                       take_allowed;
   logic        [NUM_PORTS-1:0]                choice;
   logic        [NUM_PORTS-1:0]                choice_any;
   logic        [NUM_PORTS-1:0]                choice_lossless;
   logic        [NUM_PORTS-1:0]                choice_quick;
+  logic        [NUM_PORTS-1:0]                choice_promoted;
   logic        [NUM_PORTS-1:0]                grant;
   matrix_t                                    beats;
   logic        [   DESC_W-1:0]                take_bits;
@@ -159,11 +167,11 @@ module kf_eof_merge
   // no interlink, so it neither posts nor takes a sequence number, and the
   // numbers of one port stay in arrival order. A park head or descriptor with
   // a lossless frame behind it, parked, presented or still in the ingress
-  // port, competes as lossless. Unless it is lossless itself it goes with the
-  // frames that spend a credit, after the quick ones.
+  // port, is promoted. The interlinks have no park, so their flag promotes
+  // the presented frame.
   always_comb begin
     offered = i_desc_valid & ~ready_r & ~i_held;
-    behind  = i_lossless_wait & ~LINK_MASK;
+    behind  = i_lossless_wait;
     for (int p = 0; p < NUM_PORTS; p++) begin
       passes[p] = parked[p] && offered[p] && lossless[p] && !park_lossless[p] &&
           ((i_desc[p].dest & LINK_MASK) == '0) && !park_classes[p][i_desc[p].tclass];
@@ -171,27 +179,30 @@ module kf_eof_merge
       if (from_park[p]) begin
         eligible[p] = !park_head_post[p] || i_post_credit;
         urgent[p] = park_lossless[p] || (offered[p] && lossless[p]) || behind[p];
-        spends[p] = park_head_post[p] || !park_head[p].lossless;
+        own_lossless[p] = park_head[p].lossless;
+        spends[p] = park_head_post[p];
         candidate[p] = park_head[p];
       end else begin
         eligible[p] = offered[p] && !(post[p] && !i_post_credit);
         urgent[p] = lossless[p] || behind[p];
-        spends[p] = post[p] || !lossless[p];
+        own_lossless[p] = lossless[p];
+        spends[p] = post[p];
         candidate[p] = i_desc[p];
       end
       push[p] = (p < LINK_A) && offered[p] && !park_full[p] && !passes[p] &&
           (parked[p] || (post[p] && !i_post_credit));
     end
-    present = parked | offered;
+    present = parked | (i_desc_valid & ~ready_r);
   end
 
   // Arrival order
   // A port's age is the age of its oldest frame, parked or offered. A
-  // descriptor is still offered while its port sees the ready, and while its
-  // lookup waits in the take register, so it is masked then. A frame that
-  // becomes its port's oldest this cycle is younger than every one already
-  // waiting. The updated matrix is used at once, so a new arrival competes in
-  // its first cycle.
+  // descriptor is still offered while its port sees the ready, so it is
+  // masked then. A frame whose lookup waits in the take register keeps its
+  // age, so that it comes back as old as it was when a lossless pick takes
+  // its place. A frame that becomes its port's oldest this cycle is younger
+  // than every one already waiting. The updated matrix is used at once, so a
+  // new arrival competes in its first cycle.
   always_comb begin
     arrive = present & ~waiting_r;
     for (int i = 0; i < NUM_PORTS; i++) begin
@@ -210,14 +221,19 @@ module kf_eof_merge
   end
 
   // Oldest first, round robin on a tie
-  // We pick among the lossless frames that spend no credit, among all
-  // lossless frames and among all frames side by side and choose at the end,
-  // and the tie order is kept as a matrix. A lossless frame that spends a
-  // credit, or a park head that stands in for a lossless frame, goes after
-  // the quick ones and keeps its credit for the next cycle, so it never adds
-  // a cycle to a lossless frame bound for an idle port. The readies of the buffer manager and the take register apply to
-  // every port alike, so they only gate the chosen pick and never reach the
-  // descriptor select.
+  // We pick in each tier side by side and choose at the end, and the tie
+  // order is kept as a matrix. A lossless frame that spends a credit goes
+  // after the quick ones and keeps its credit for the next cycle, so it never
+  // adds a cycle to a lossless frame bound for an idle port. Promoted frames
+  // come next, so a lossless frame that spends a credit is never held back
+  // by the park heads of other ports. A promoted frame that spends no credit
+  // is limited only by the pick rate, so after one of them is picked the
+  // next ones compete by age until a pick by age has been made. Older frames
+  // of other ports then lose at most every second pick to them. Only a pick
+  // that is lossless itself may take the place of a waiting lookup. The
+  // readies of the buffer manager and the take register apply to every port
+  // alike, so they only gate the chosen pick and never reach the descriptor
+  // select.
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int j = 0; j < NUM_PORTS; j++) begin
@@ -225,15 +241,20 @@ module kf_eof_merge
       end
     end
 
-    eligible_lossless = eligible & urgent;
+    eligible_lossless = eligible & own_lossless;
     eligible_quick    = eligible_lossless & ~spends;
+    eligible_promoted = eligible & urgent & (spends | {NUM_PORTS{!yield_r}});
     for (int i = 0; i < NUM_PORTS; i++) begin
       choice_any[i]      = eligible[i];
+      choice_promoted[i] = eligible_promoted[i];
       choice_lossless[i] = eligible_lossless[i];
       choice_quick[i]    = eligible_quick[i];
       for (int j = 0; j < NUM_PORTS; j++) begin
         if (eligible[j] && beats[j][i]) begin
           choice_any[i] = 1'b0;
+        end
+        if (eligible_promoted[j] && beats[j][i]) begin
+          choice_promoted[i] = 1'b0;
         end
         if (eligible_lossless[j] && beats[j][i]) begin
           choice_lossless[i] = 1'b0;
@@ -245,15 +266,28 @@ module kf_eof_merge
     end
     any_lossless = (eligible_lossless != '0);
     any_quick    = (eligible_quick != '0);
+    any_promoted = (eligible_promoted != '0);
     if (any_quick) begin
       choice = choice_quick;
     end else if (any_lossless) begin
       choice = choice_lossless;
+    end else if (any_promoted) begin
+      choice = choice_promoted;
     end else begin
       choice = choice_any;
     end
     take_allowed = i_fin_ready && (any_lossless ? i_take_ready_lossless : i_take_ready);
     grant        = choice & {NUM_PORTS{take_allowed}};
+
+    // Promoted picks ahead of the age order
+    yield_nxt    = yield_r;
+    if (take_allowed && (eligible != '0) && !any_lossless) begin
+      if (!any_promoted) begin
+        yield_nxt = 1'b0;
+      end else if ((choice_promoted & ~spends) != '0) begin
+        yield_nxt = 1'b1;
+      end
+    end
   end
 
   // Take, muxed by the one-hot choice
@@ -270,7 +304,7 @@ module kf_eof_merge
     o_take_urgent = any_lossless;
     o_take_desc   = desc_t'(take_bits);
     pop           = grant & from_park;
-    waiting_nxt   = present & ~(grant & ~passes);
+    waiting_nxt   = present & ~(grant & ~passes & ~(lookup & ~from_park));
     ready_nxt     = (grant & ~from_park & ~lookup) | i_release | push;
 
     ahead_nxt     = ahead_r;
@@ -287,11 +321,13 @@ module kf_eof_merge
       waiting_r <= '0;
       older_r   <= '0;
       ahead_r   <= tie_order(index_t'(NUM_PORTS - 1));
+      yield_r   <= 1'b0;
     end else begin
       ready_r   <= ready_nxt;
       waiting_r <= waiting_nxt;
       older_r   <= older_nxt;
       ahead_r   <= ahead_nxt;
+      yield_r   <= yield_nxt;
     end
   end
 
@@ -315,37 +351,54 @@ module kf_eof_merge
   a_take_fin_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_take_valid |-> i_fin_ready);
 
-  // Only a lossless pick, or a park head ahead of one, may take the place of
-  // a waiting lookup
+  // Only a lossless pick may take the place of a waiting lookup
   a_take_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_take_valid |-> (i_take_ready || (i_take_ready_lossless && o_take_urgent)));
 
   a_lossless_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (o_take_valid && !o_take_urgent) |-> ((eligible & urgent) == '0));
+                   (o_take_valid && !o_take_urgent) |-> ((eligible & own_lossless) == '0));
 
-  // A lossless pick that spends a credit, or a park head that stands in for
-  // a lossless frame, never goes ahead of a lossless frame that spends none
+  // A lossless pick that spends a credit never goes ahead of a lossless
+  // frame that spends none, and a promoted pick never goes ahead of either
   a_quick_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (o_take_valid && (o_take_post || !o_take_desc.lossless)) |->
-                   ((eligible & urgent & ~spends) == '0));
+                   ((eligible & own_lossless & ~spends) == '0));
 
   a_lossless_urgent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (o_take_valid && o_take_desc.lossless) |-> o_take_urgent);
+                   o_take_valid |-> (o_take_desc.lossless == o_take_urgent));
 
   a_park_edge :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (push & LINK_MASK) == '0);
 
-  // A best-effort frame picked as lossless comes from an edge port with a
-  // lossless frame parked, presented or in the ingress port behind it
-  a_promoted_edge :
+  // A best-effort frame picked ahead of an older one comes from a port with
+  // a lossless frame parked, presented or in the ingress port behind it
+  a_promoted_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (o_take_valid && o_take_urgent && !o_take_desc.lossless) |->
-                   (((grant & LINK_MASK) == '0) &&
-                    ((grant & (park_lossless | (offered & lossless) | behind)) != '0)));
+                   (o_take_valid && !o_take_desc.lossless && (choice != choice_any)) |->
+                   ((grant & (park_lossless | (offered & lossless) | behind)) != '0));
+
+  // Between two picks by age, at most one best-effort frame that spends no
+  // credit goes ahead of an older frame
+  logic out_of_age;
+  logic out_of_age_r;
+
+  assign out_of_age = o_take_valid && !o_take_desc.lossless && !o_take_post &&
+      (choice != choice_any);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_of_age_r <= 1'b0;
+    end else if (o_take_valid) begin
+      out_of_age_r <= out_of_age || (out_of_age_r && (choice != choice_any));
+    end
+  end
+
+  a_promoted_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_of_age |-> !out_of_age_r);
 
   // A frame that passes the park is lossless and goes to no interlink
   a_pass_kind :

@@ -180,8 +180,8 @@ module kf_eof_pipe
   // A lookup waits here for the table, which takes it only while ready, so
   // the valid is the one output gated by an input. Every other pick leaves in
   // the next cycle. The port of a waiting lookup still holds its descriptor,
-  // so a lossless pick, or a park head that a lossless frame waits behind,
-  // may overwrite a best-effort one, which then competes in the merge again.
+  // so a lossless pick may overwrite a best-effort one, which then competes
+  // in the merge again.
   always_comb begin
     take_wait           = take_valid_r && take_r.lookup;
     take_leave          = take_valid_r && (!take_r.lookup || i_lkp_ready);

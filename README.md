@@ -124,11 +124,11 @@ column is the requirement.
 | Duplicate discard with the table 75% occupied | no duplicate, no false discard | 3,072 live entries, 3,000 second copies: 0 duplicates, 0 false discards, 0 stash overflows | `make test` (`tb_ddt`, `test_occupancy`) |
 | Lossless frame to an idle port, last byte in to first byte out | 40 cycles | 21 to 25 cycles; 22 in the plan's worst case (redundant GOOSE to nine ports meeting nine best-effort frame ends). The same with byte-paced (`mac`) ingress | `make test` (`test_idle_port_latency`, `test_worst_case_latency`) |
 | GOOSE frame to idle port 7 behind frames of its port that wait for own post credits: seven edge ports send 9, 12 or 30 rounds of 60-byte frames to the interlinks at the full stream rate in HSR mode | 40 cycles | 21 cycles to port 7 alone, 22, 22 and 25 to port 7 and the ring after 9, 12 and 30 rounds | `make test` (`test_lossless_behind_post_wait`) |
-| Lossless frame to idle port 7 from an edge port whose frames wait for own post credits, seven other edge ports sending 12 rounds to the interlinks at the full stream rate: behind a parked best-effort frame of its class (class 4 made lossless in between), or an SV frame behind a parked GOOSE frame for the ring while GOOSE frames of the other seven ports wait for credits too | 40 cycles | in order behind the parked frame of its class, 8 cycles after that frame left port 7; SV frame 39 cycles | `make test` (`test_lossless_meets_parked_frame`) |
-| Three GOOSE frames from edge ports 0, 1 and 2 to the ring and to idle ports 5, 6 and 7, ending in one cycle, each behind two frames of its port for the ring that wait for own post credits, after eight edge ports sent 10, 14 or 20 rounds of 60-byte frames to the interlinks at the full stream rate in HSR mode, at eight offsets in the round | 40 cycles | at most 30, 29 and 38 cycles after 10, 14 and 20 rounds. Not met with both interlinks bringing peer frames at the full stream rate: up to 42 cycles after 6 rounds and 56 after 10 rounds, some GOOSE frames then behind three frames | `make test` (`test_goose_behind_parked_frames`) |
+| Lossless frame to idle port 7 from an edge port whose frames wait for own post credits, seven other edge ports sending 12 rounds to the interlinks at the full stream rate: behind a parked best-effort frame of its class (class 4 made lossless in between), or an SV frame behind a parked GOOSE frame for the ring while GOOSE frames of the other seven ports wait for credits too | 40 cycles | in order behind the parked frame of its class, 8 cycles after that frame left port 7; SV frame 37 cycles | `make test` (`test_lossless_meets_parked_frame`) |
+| Three GOOSE frames from edge ports 0, 1 and 2 to the ring and to idle ports 5, 6 and 7, ending in one cycle, each behind two frames of its port for the ring that wait for own post credits, after eight edge ports sent 10, 14 or 20 rounds of 60-byte frames to the interlinks at the full stream rate in HSR mode, at eight offsets in the round | 40 cycles | at most 30, 29 and 38 cycles after 10, 14 and 20 rounds. Not met with both interlinks bringing peer frames at the full stream rate: up to 43 cycles after 6 rounds and 57 after 10 rounds, some GOOSE frames then behind three frames | `make test` (`test_goose_behind_parked_frames`) |
 | GOOSE frame to idle port 7 behind a full park, all eight edge ports sending 60-byte frames to the interlinks at the full stream rate in HSR mode, at four offsets, while ports 1 to 7 send 0, 2, 6 or 12 rounds of GOOSE frames to the ring | 40 cycles | 21 cycles with and without the GOOSE load of the other ports | `make test` (`test_goose_behind_full_park`) |
-| GOOSE frame X from port 7 to interlink 8 and idle port 1, nothing of its port ahead, ending while ports 0 to 6 each have frames for interlink 9 waiting for own post credits (after 20, 24, 28 or 32 rounds of 60-byte frames at the full stream rate in HSR mode) and a 300-byte GOOSE frame to port 7 coming in | 40 cycles | not met. 40 to 42 cycles with the table serving posts alone, 44 to 47 with a peer frame on interlink 9 every 15 cycles. At a read of `NODE_SEQ` 3 cycles after X's last beat every sender still had 3 to 7 frames without a number, and 10 or 11 frames took numbers between that read and X | `make test` (`test_goose_behind_promoted_heads`) |
-| HSR GOOSE frame G from interlink 8 to idle port 1 right behind a best-effort HSR frame B, while all eight edge ports each have a frame for interlink 9 waiting for a credit at the park head, six best-effort frames and a GOOSE frame behind it (after 17 rounds of 60-byte frames), B starting at six offsets | 40 cycles | not met. 22 to 38 cycles at offsets 70, 86 and 92. 50, 47 and 44 cycles at offsets 74, 77 and 80, where B left port 0 54 to 62 cycles after its last byte against 21 to 22 when it starts earlier | `make test` (`test_interlink_goose_behind_promoted_ports`) |
+| GOOSE frame X from port 7 to interlink 8 and idle port 1, nothing of its port ahead, ending while ports 0 to 6 each have frames for interlink 9 waiting for own post credits (after 20, 24, 28 or 32 rounds of 60-byte frames at the full stream rate in HSR mode) and a 300-byte GOOSE frame to port 7 coming in | 40 cycles | 22 to 23 cycles with the table serving posts alone and with a peer frame on interlink 9 every 15 cycles. At a read of `NODE_SEQ` 3 cycles after X's last beat every sender still had frames without a number | `make test` (`test_goose_behind_promoted_heads`) |
+| HSR GOOSE frame G from interlink 8 to idle port 1 right behind a best-effort HSR frame B, while all eight edge ports each have a frame for interlink 9 waiting for a credit at the park head, six best-effort frames and a GOOSE frame behind it (after 17 rounds of 60-byte frames), B starting at six offsets | 40 cycles | 21 to 27 cycles at all six offsets, B 22 to 38 cycles after its own last byte | `make test` (`test_interlink_goose_behind_promoted_ports`) |
 | Lossless frame to a busy port | one maximum-size frame | 376 cycles, 381 with byte-paced (`mac`) ingress, limit 426 | `make test` (`test_busy_port_latency`) |
 | Lossless frame to an idle port, ten 65-byte lossless frames ending in one cycle while eight busy ports pick their next frames together | 40 cycles | first cells split over both banks: 33 to 36 cycles to idle port 1 over the nine sources, 32 to 34 to port 0. All ten first cells in one bank: 32 to 36 cycles to idle port 1, 34 to 35 to port 0, over both banks and the nine sources. With byte-paced ingress (`mac`), split: 28 to 37 cycles to port 1, 28 to 37 to port 0. In one bank: 32 to 36 cycles to port 1, 32 to 36 to port 0. In all 54 sets every frame to a busy port is taken by the first pick window that opens more than 31 cycles after its last byte in | `make test` (`test_idle_port_pick_collision`, `test_idle_port_pick_collision_one_bank`) |
 | Lossless frame to an idle port, every port idle: ten 65-byte GOOSE frames, one from each port to another, first and last beats in one cycle, random destinations, 200 rounds per set, with the ten first cells split over both banks, all in bank 0 or all in bank 1 | 40 cycles | At 1 Gb/s ingress and egress, with the ingress beats spread over the wire time or handed over once their bytes are in: 23 to 37 cycles split, 21 to 35 in bank 0 and in bank 1. At the full AXI rate both ways: 25 to 39 cycles split, 23 to 37 in bank 0 and in bank 1 | `make test` (`test_ten_idle_ports`, `test_ten_idle_ports_one_bank`) |
@@ -340,8 +340,9 @@ other problem it finds, or a pass, fails `make test`
 - Target 4 can be missed by a lossless frame that waits for own post
   credits, for itself or for frames of its port ahead of it. It takes one
   credit for each frame ahead that posts, credits come at most three in
-  eight cycles (fewer while the interlinks bring lookups), and the promoted
-  frames of several ports share them by age. An ingress port flags a
+  eight cycles (fewer while the interlinks bring lookups), lossless frames
+  for the ring take them first, and the promoted frames of several ports
+  share the rest by age. An ingress port flags a
   lossless frame in its slots from its EtherType on, so its port's oldest
   waiting frame is promoted before the lossless frame ends. With seven edge
   ports sending thirty rounds of 60-byte frames to the interlinks at the
@@ -349,50 +350,29 @@ other problem it finds, or a pass, fails `make test`
   port 7 21 cycles after its last byte, 25 when it also goes to the ring
   (`test_own_load.py::test_lossless_behind_post_wait`). An SV frame behind
   one parked GOOSE frame that shares the credits with seven ports takes
-  39 cycles (`test_lossless_meets_parked_frame[lossless]`). Several
+  37 cycles (`test_lossless_meets_parked_frame[lossless]`). Several
   lossless frames of different ports that each wait behind frames for the
   ring have no bound (microarchitecture note, Own post waits), and the
   table cannot take posts at the full stream rate of seven edge ports
   whatever the credit count. A lossless frame that arrives while its port's
   park and ingress slots are full, so that the port stalls, promotes
-  nothing until it has a slot. The design review of the lossless flag found
-  the two faults below.
+  nothing until it has a slot. A steady stream of lossless frames for the
+  ring from other ports holds a promoted park head back while it lasts.
 - Three GOOSE frames from edge ports 0, 1 and 2 to the ring and to idle
   ports 5, 6 and 7, ending in one cycle, each behind two frames of its port
   for the ring that still wait for credits, leave 29 to 38 cycles after
   their last byte when the table serves posts alone. When both interlinks
   also bring peer frames at the full stream rate, whose lookups go ahead of
-  the posts, they miss target 4: up to 42 cycles after six load rounds and
-  56 after ten, which leave some of them behind three frames
+  the posts, they miss target 4: up to 43 cycles after six load rounds and
+  57 after ten, which leave some of them behind three frames
   (`test_own_credit.py::test_goose_behind_parked_frames[peers-*]`). The
   last of them needs nine to twelve credits, so no order of the credits
   among the ports meets 40 cycles. The fix needs a different point of the
   pipeline at which frames post. Behind a full park with the other ports
   sending GOOSE frames to the ring, the frame leaves 21 cycles after its
   last byte (`test_goose_behind_full_park`).
-- A lossless frame for the ring that ends while the park heads of other
-  edge ports are promoted waits behind them, because a promoted head and a
-  lossless frame that spends a credit share the tier by age. Ports 0 to 6
-  each have frames for interlink 9 waiting for credits and a 300-byte GOOSE
-  frame to port 7 coming in, and port 7 sends a 60-byte GOOSE frame X to
-  interlink 8 and idle port 1. X should leave within 40 cycles of its last
-  byte. It leaves 40 to 42 cycles after it, and 44 to 47 cycles with a peer
-  frame on interlink 9 every 15 cycles. Between a read of `NODE_SEQ` 3
-  cycles after its last byte and X, 10 or 11 other frames take numbers
-  (`test_own_credit.py::test_goose_behind_promoted_heads`).
-- An interlink frame waits behind the promoted frames of the edge ports.
-  Every edge port has a frame for interlink 9 waiting for a credit at its
-  park head, six best-effort frames for edge ports and a GOOSE frame behind
-  it, and interlink 8 sends a best-effort HSR frame B to port 0 and an HSR
-  GOOSE frame G to idle port 1 right behind it. G should leave within 40
-  cycles of its last byte (specification, Latency). When B ends around the
-  first beats of the edge ports' GOOSE frames, B leaves 54 to 62 cycles after its
-  last byte, as the promoted frames of the edge ports go ahead of its
-  lookup, and G leaves 44 to 50 cycles after its last byte
-  (`test_own_credit.py::test_interlink_goose_behind_promoted_ports[74]`,
-  `[77]` and `[80]`).
 - The parks add about 4,300 flops to `kf_eof_pipe`, and an eligibility
-  term and a three-way select ahead of its merge select. The unit has been
+  term and a four-way select ahead of its merge select. The unit has been
   synthesized with them only inside the full-size design (`make synth`),
   which meets setup, and has not been laid out with them.
 - The word arbiter of the buffer manager had 77,715 cells in an earlier
