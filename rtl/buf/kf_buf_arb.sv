@@ -782,10 +782,17 @@ module kf_buf_arb
                      (i_rd_valid[p] && $stable(
         i_rd_req[p]
     )));
+    // A waiting write's class may rise, as a port promotes it
     a_wr_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_wr_valid[p] && !o_wr_ready[p]) |=>
                      (i_wr_valid[p] && $stable(
-        i_wr_req[p]
+        i_wr_req[p].cell_id
+    ) && $stable(
+        i_wr_req[p].word
+    ) && $stable(
+        i_wr_req[p].data
+    ) && !$fell(
+        i_wr_req[p].lossless
     )));
   end
 `endif

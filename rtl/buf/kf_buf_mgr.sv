@@ -163,7 +163,10 @@ module kf_buf_mgr
 
   // Word writes. Only the word address and class wait in flops. The data is
   // taken from the port in the cycle after the pick, which is the cycle of its
-  // ready, so the port still holds it.
+  // ready, so the port still holds it. The class may rise while a write
+  // waits, and the flop then picks it up in the next cycle.
+  localparam wr_addr_t WR_RISE = '{cell_id: '0, word: '0, lossless: 1'b1};
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_wr_addr
     assign wr_addr_in[p].cell_id   = i_wr_req[p].cell_id;
     assign wr_addr_in[p].word      = i_wr_req[p].word;
@@ -176,7 +179,8 @@ module kf_buf_mgr
 
   kf_buf_req #(
       .NUM_REQ(NUM_PORTS),
-      .WIDTH  ($bits(wr_addr_t))
+      .WIDTH  ($bits(wr_addr_t)),
+      .RISE   (WR_RISE)
   ) u_wr_req (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

@@ -4,10 +4,12 @@
 // picks among the flops. Ready is the pick delayed by one cycle, so a request
 // shown in cycle t can be picked in t + 1 and sees its ready in t + 2. The
 // requester holds its request until ready, so the flop reloads the same value
-// while it waits.
+// while it waits. Only the bits set in RISE may change while it waits, and
+// only from 0 to 1.
 module kf_buf_req #(
     parameter int NUM_REQ = 4,
-    parameter int WIDTH   = 8
+    parameter int WIDTH = 8,
+    parameter logic [WIDTH-1:0] RISE = '0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -60,13 +62,16 @@ module kf_buf_req #(
   for (genvar r = 0; r < NUM_REQ; r++) begin : g_request
     a_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_valid[r] && !o_ready[r]) |=>
-                     (i_valid[r] && $stable(
+                     (i_valid[r] && ((($past(
         i_req[r]
-    )));
-    // The flop shows what the requester still holds
+    ) ^ i_req[r]) & ~RISE) == '0) && (($past(
+        i_req[r]
+    ) & ~i_req[r]) == '0)));
+    // The flop shows what the requester still holds, or a bit that has risen since
     a_flop_current :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid[r] |->
-                     (i_valid[r] && (o_req[r] == i_req[r])));
+                     (i_valid[r] && (((o_req[r] ^ i_req[r]) & ~RISE) == '0) &&
+                      ((o_req[r] & ~i_req[r]) == '0)));
     a_ready_after_pick :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_taken[r] |=> (o_ready[r] &&
                      !o_valid[r]));

@@ -5,7 +5,9 @@
 // requested one at a time, oldest frame first, as the front end reports that a
 // frame needs one, and each frame slot keeps its head, its last two cells and
 // its pool split. A word whose cell will never come (the frame was dropped
-// first) leaves the FIFO without a write.
+// first) leaves the FIFO without a write. A word with a lossless frame of the
+// port behind it is written as lossless, so that frame never waits for a
+// best-effort word held off by the lossless writes of other ports.
 module kf_ing_pack
   import kf_tm_pkg::*;
 #(
@@ -30,6 +32,7 @@ module kf_ing_pack
     input logic   [SLOT_W-1:0] i_open_slot,
     input cells_t [ SLOTS-1:0] i_want,
     input logic   [ SLOTS-1:0] i_stop,
+    input logic   [ SLOTS-1:0] i_used,
     input logic   [ SLOTS-1:0] i_lossless,
     input logic   [ SLOTS-1:0] i_pausing,
     input class_t [ SLOTS-1:0] i_tclass,
@@ -135,6 +138,13 @@ module kf_ing_pack
   wr_req_t                      wr_req_nxt;
   logic        [    SLOT_W-1:0] wr_slot_r;
   logic        [    SLOT_W-1:0] wr_slot_nxt;
+
+  // Lossless frames behind a word
+  logic        [    SLOT_W-1:0] head_rank;
+  logic        [    SLOT_W-1:0] wr_rank;
+  logic        [    SLOT_W-1:0] slot_rank;
+  logic                         lossless_after_head;
+  logic                         lossless_after_wr;
 
   // Packer
   always_comb begin
@@ -259,6 +269,25 @@ module kf_ing_pack
     end
   end
 
+  // Lossless frames younger than the head word and than the word waiting in
+  // the write register. Slots count from the oldest, so a younger frame has a
+  // higher rank.
+  always_comb begin
+    head_rank = head.slot - i_oldest_slot;
+    wr_rank = wr_slot_r - i_oldest_slot;
+    lossless_after_head = 1'b0;
+    lossless_after_wr = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_rank = SLOT_W'(s) - i_oldest_slot;
+      if (i_used[s] && i_lossless[s] && (slot_rank > head_rank)) begin
+        lossless_after_head = 1'b1;
+      end
+      if (i_used[s] && i_lossless[s] && (slot_rank > wr_rank)) begin
+        lossless_after_wr = 1'b1;
+      end
+    end
+  end
+
   // Word writer. A word's cell is the frame's newest or the one before, since
   // the FIFO holds at most one cell of words and the next cell is only asked
   // for once its first beat is in. The write request comes from a register,
@@ -269,6 +298,10 @@ module kf_ing_pack
   // FIFO only when it cannot be. A word that waits for the cell being
   // answered is loaded in the answer's cycle, which matters for a short
   // frame that ended before its cell came.
+  //
+  // The class of a waiting write may rise when a lossless frame of the port
+  // is classified behind it, and never falls. The buffer manager reloads its
+  // request flop in every cycle and picks by the class it holds.
   always_comb begin
     head_valid = !fifo_empty || push;
     head = fifo_empty ? push_entry : fifo_head;
@@ -297,9 +330,11 @@ module kf_ing_pack
     if (load) begin
       wr_req_nxt.cell_id = wr_cell;
       wr_req_nxt.word = head.word;
-      wr_req_nxt.lossless = i_lossless[head.slot];
+      wr_req_nxt.lossless = i_lossless[head.slot] || lossless_after_head;
       wr_req_nxt.data = head_data;
       wr_slot_nxt = head.slot;
+    end else if (lossless_after_wr) begin
+      wr_req_nxt.lossless = 1'b1;
     end
   end
 
@@ -362,11 +397,30 @@ module kf_ing_pack
   a_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cell_rsp_valid |-> o_cell_req);
 
-  // Word write held unchanged until taken
+  // Word write held until taken, its class only rising
   a_wr_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_wait |=> o_wr_valid);
   a_wr_data_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_wait |=> $stable(o_wr_req));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_wait |=> $stable(
+      o_wr_req.cell_id
+  ) && $stable(
+      o_wr_req.word
+  ) && $stable(
+      o_wr_req.data
+  ) && !$fell(
+      o_wr_req.lossless
+  ));
+
+  // A lossless write belongs to a lossless frame or has one behind it, and a
+  // write with a lossless frame behind it turns lossless in the next cycle
+  a_wr_lossless_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_wr_valid && o_wr_req.lossless) |-> (i_lossless[wr_slot_r] || lossless_after_wr));
+  a_wr_promoted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (wr_wait && lossless_after_wr) |=> o_wr_req.lossless);
+  a_wr_slot_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_valid |-> i_used[wr_slot_r]);
 
   // Words only go to one of the frame's two newest cells
   a_wr_window :

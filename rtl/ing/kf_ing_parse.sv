@@ -52,6 +52,7 @@ module kf_ing_parse
     output logic   [SLOT_W-1:0] o_open_slot,
     output cells_t [ SLOTS-1:0] o_want,
     output logic   [ SLOTS-1:0] o_stop,
+    output logic   [ SLOTS-1:0] o_used,
     output logic   [ SLOTS-1:0] o_lossless,
     output logic   [ SLOTS-1:0] o_pausing,
     output class_t [ SLOTS-1:0] o_tclass,
@@ -147,6 +148,7 @@ module kf_ing_parse
   logic       [             SLOT_W-1:0]                oldest_nxt;
   logic       [            COUNT_W-1:0]                count_r;
   logic       [            COUNT_W-1:0]                count_nxt;
+  logic       [             SLOT_W-1:0]                used_rank;
   logic                                                room_r;
   logic                                                room_nxt;
   logic                                                in_frame_r;
@@ -562,6 +564,8 @@ module kf_ing_parse
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
+      used_rank     = SLOT_W'(s) - oldest_r;
+      o_used[s]     = (COUNT_W'(used_rank) < count_r);
       o_want[s]     = slot_r[s].want;
       o_stop[s]     = (slot_r[s].causes != '0);
       o_lossless[s] = slot_r[s].lossless;

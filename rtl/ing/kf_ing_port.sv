@@ -97,6 +97,7 @@ module kf_ing_port
   logic        [   SLOT_W-1:0] open_slot;
   cells_t      [    SLOTS-1:0] want;
   logic        [    SLOTS-1:0] stop;
+  logic        [    SLOTS-1:0] used;
   logic        [    SLOTS-1:0] lossless;
   logic        [    SLOTS-1:0] pausing;
   class_t      [    SLOTS-1:0] tclass;
@@ -199,6 +200,7 @@ module kf_ing_port
       .o_open_slot    (open_slot),
       .o_want         (want),
       .o_stop         (stop),
+      .o_used         (used),
       .o_lossless     (lossless),
       .o_pausing      (pausing),
       .o_tclass       (tclass),
@@ -226,6 +228,7 @@ module kf_ing_port
       .i_open_slot     (open_slot),
       .i_want          (want),
       .i_stop          (stop),
+      .i_used          (used),
       .i_lossless      (lossless),
       .i_pausing       (pausing),
       .i_tclass        (tclass),
