@@ -76,7 +76,10 @@ Path of a frame
    (cell, word). Consecutive words of a cell lie in alternate banks. A word
    goes straight into the write request register when nothing waits ahead of
    it, and a word that waits for its cell is loaded in the cycle the cell is
-   answered.
+   answered. A word is written as lossless when its frame is lossless or a
+   lossless frame of the port has been classified behind it, and a waiting
+   best-effort word turns lossless in the cycle after that (see Full-rate
+   writes ahead below).
 4. The port registers its end-of-frame descriptor in the cycle in which the
    last word is accepted (its ready), so the pipeline sees it one cycle
    later. Every frame that started sends one, dropped frames too, so the
@@ -490,7 +493,10 @@ testbench holds the RTL to.
    * - Lossless word read of a held word raised in cycle t, with k held
        words of its bank up to and including its own and n older lossless
        reads waiting
-     - ``ready`` by t + 2 + n + k + 2, with k at most eight
+     - ``ready`` by t + 2 + n + k + 2, with k at most eight, while at most
+       one lossless write of its bank waits. With two or more waiting, a
+       read that is not urgent may lose one more cycle before each of these
+       n + 1 picks
    * - Metadata or link read with ``ready`` in cycle r
      - Response flag and data in r + 2
    * - Word write with ``ready`` in cycle r
@@ -553,7 +559,10 @@ the writes, the arbiter keeps at most one bank free for the next read:
    because later requests are younger, unless a read turns urgent in that
    cycle and is picked instead. Held reads (see below) count here
    too, but keep no bank. When the oldest lossless read of a bank is held,
-   that bank is kept for no younger read, so it goes to the drains.
+   that bank is kept for no younger read, so it goes to the drains. When
+   that read is not urgent and two or more lossless writes of its bank
+   wait, the bank is not kept, unless it was put off this way in the cycle
+   before. It then goes to a write, and the read follows a cycle later.
 #. Otherwise, if no lossless read waits and best-effort reads are left
    waiting, one bank with waiting best-effort reads is kept: the bank other than that of the read picked
    now (or last picked, when none is picked now) when both banks have some.
@@ -566,7 +575,9 @@ the writes, the arbiter keeps at most one bank free for the next read:
 
 Within each bank, writes are picked lossless first and round robin within
 each class. A lossless read therefore waits only for older lossless reads
-and at most one cycle for a write picked before it was seen. A held
+and at most one cycle for a write picked before it was seen, and in a burst
+of lossless writes to its bank, which puts it off, one more cycle before
+each pick of its bank. An urgent read is never put off. A held
 lossless read also waits for the drains of the held words of its bank up to
 and including its own, at most eight, and two more cycles. A best-effort
 read never sees its bank given to lossless writes twice in a row, so while
@@ -657,7 +668,9 @@ beside the read pick, and let the grants only select:
   pointer.
 * The bank kept for the next read is worked out both for the oldest
   lossless read and for the oldest one of another word, and a table of the
-  ports that read the same word tells which reads each grant serves.
+  ports that read the same word tells which reads each grant serves. Whether
+  either keep is put off for a backlog of lossless writes is worked out
+  beside it, from the write request flops and the put-off flop.
 
 The longest path then runs from the request flops through the read pick,
 the select of the kept bank and the lane and spill selects into the held
@@ -993,6 +1006,55 @@ the first cells in both banks and up to 37 with all of them in one
 last beat, so its last word waits for that cell, and ten such frames ending
 together were not run.
 
+*Full-rate writes ahead.* When every ingress port writes at the full stream
+rate right up to the lossless frames (``test_full_rate_writes``), two waits
+come in that the rows above do not show. In a trace of the run with
+best-effort frames ahead and split first cells, the GOOSE frame of port 6
+has its last byte in at cycle L = 49,426. It is classified and asks for its
+first cell at L - 9. At L - 6 the last word of the best-effort frame ahead of
+it enters the port's write request, for bank 0, where the first and last
+words of the nine other GOOSE frames are written in the same cycles. As a
+best-effort write it is ready only at L + 19, and the GOOSE words behind it
+in the port wait for it. They are ready at L + 22, L + 25 and L + 28, the descriptor
+is taken at L + 30, and the frame leaves its idle port at L + 45. In the run
+with SV frames ahead, the GOOSE frame of interlink 9 (L = 26,960) gets the
+last of the ten first cells, at L + 2, and its words are ready only at
+L + 17, L + 21 and L + 24. From L + 3 on, every cycle gives one bank to a
+read and the other to a write, because five busy ports have just taken SV
+frames and fill their word FIFOs with lossless reads, and the bank of the
+oldest of them is kept in every cycle. The descriptor waits for a table slot
+behind that of interlink 8 and is taken at L + 30, and the frame leaves at
+L + 44.
+
+We close these two waits as follows. The ingress port writes a word as
+lossless when a lossless frame of the port has been classified behind it,
+and raises the class of a word that already waits, so a lossless frame
+never waits for a best-effort write that the lossless writes of other ports
+hold off. The word arbiter gives the bank of a lossless read that is not
+urgent to the writes every other cycle while two or more lossless writes of
+that bank wait, so a burst of lossless writes gets at least half of each
+bank against such reads. An urgent read is never put off, so the read
+priority budget below keeps its urgent terms, and a read that is not
+urgent has until it turns urgent to lose these cycles. With both, the
+frames of the two traces leave their idle ports 34 and 39 cycles after their
+last byte in, which the ingress ports now take in cycles 49,427 and 26,955
+because they hold back different beats. Over the four runs of the test the frames to
+idle ports leave 35 to 39 cycles after it (``make test``).
+
+The added terms are bounded as follows. Once a lossless frame is classified,
+at least 10 cycles before its last byte for a frame of 64 bytes or more at
+the full stream rate, every word its port still has to write is lossless.
+The first cells come one a cycle, the last by L + 2. While lossless reads
+that are not urgent wait, a burst of lossless writes gets three of every four
+bank cycles (a put-off cycle writes both banks, the next writes one and reads
+the other), and each urgent read takes one more. After L the ten frames have
+at most 30 words to write and their ports at most one earlier word each,
+which at that rate take up to 27 cycles. Added to the 20 cycles of the path
+alone, less the few that overlap, this is more than 40, so for this case the
+bound is not shown by hand. What holds it in the runs is that the first
+words of most frames go in before L and that the busy ports refill their
+FIFOs a few at a time.
+
 The measured figures of every case are in the README. The per-stage split
 under contention comes from traces of single runs and from a probe of the
 buffer manager, so the rows of added cycles are bounds we derived, not
@@ -1026,7 +1088,9 @@ read due. The table adds up what an urgent read can wait for.
 
 A read that is not held is ready within 13 cycles. After the 23 the word
 needs 4 cycles to reach the FIFO and the model rounds up by one, which gives
-the due level of 28 cycles of line time. Only lossless words are ever held.
+the due level of 28 cycles of line time. Only lossless words are ever held,
+and best-effort words written as lossless because a lossless frame of their
+port follows them.
 
 A due word 0 read adds at most one urgent read per port, and the count of
 nine still holds. The reader raises word 0 ahead of the plan only once the

@@ -392,8 +392,9 @@ Metal4). ``kf_ddt`` now gets the same cut.
 
 ``kf_ing_port``, ``kf_ing_port_ring``, ``kf_egr_port`` and ``kf_admit``
 were laid out from a clone at commit b194d5a, whose RTL of the ingress ports
-is that of this tree and whose egress port reader had no due time for word
-0 reads yet. The ports passed in 20 to 26 minutes, with worst input hold
+was that of this tree before words ahead of a lossless frame were written as
+lossless, and whose egress port reader had no due time for word 0 reads
+yet. The ports passed in 20 to 26 minutes, with worst input hold
 slacks of +0.141 ns (``kf_ing_port``, fast) and above.
 
 The egress port with the due time of word 0 reads (``kf_egr_port`` and
@@ -592,6 +593,11 @@ bit of the eight macros of a bank drives a flop of its own and the row
 select follows them (see buffer manager timing in the microarchitecture
 note). The read response keeps its cycle. This version has not been taken
 through the flow, so there is no placement figure for it.
+
+The put-off of lossless reads for a backlog of lossless writes adds one
+term to each of the two keep candidates, worked out before the read grant
+selects between them, so it adds no level after the grant. It has not been
+synthesized or laid out either.
 
 Port clock latency after extraction
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

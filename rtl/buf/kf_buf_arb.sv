@@ -9,12 +9,13 @@
 // write, and before the writes are picked we keep one bank free for the next
 // read: that of the oldest lossless read left waiting, or else one bank with
 // best-effort reads waiting, in turns with the writes of that bank, whose
-// reads then go ahead of the other bank's best-effort reads. A lane
-// with no write of its own takes a second lossless write of the other bank
-// into that bank's holding buffer, which drains into the bank when the bank
-// has a free write slot, and reads of a held word wait until then. Read data
-// is captured behind each macro in the RAM wrapper and leaves through a flop
-// after the bank select.
+// reads then go ahead of the other bank's best-effort reads. A lossless read
+// that is not urgent gives its bank to a backlog of lossless writes every
+// other cycle. A lane with no write of its own takes a second lossless write
+// of the other bank into that bank's holding buffer, which drains into the
+// bank when the bank has a free write slot, and reads of a held word wait
+// until then. Read data is captured behind each macro in the RAM wrapper and
+// leaves through a flop after the bank select.
 module kf_buf_arb
   import kf_tm_pkg::*;
 #(
@@ -119,6 +120,13 @@ module kf_buf_arb
   logic       [ NUM_PORTS-1:0]                 held_older;
   logic       [ NUM_BANKS-1:0]                 oldest_keep;
   logic       [ NUM_BANKS-1:0]                 second_keep;
+  logic       [ NUM_BANKS-1:0]                 oldest_stay;
+  logic       [ NUM_BANKS-1:0]                 second_stay;
+  logic       [ NUM_BANKS-1:0]                 read_keeps;
+  logic       [ NUM_BANKS-1:0][ NUM_PORTS-1:0] lane_lossless_req;
+  logic       [ NUM_BANKS-1:0]                 lane_backlog;
+  logic       [ NUM_BANKS-1:0]                 read_off_r;
+  logic       [ NUM_BANKS-1:0]                 read_off_nxt;
   logic                                        oldest_served;
   logic       [ NUM_PORTS-1:0]                 next_lossless;
   logic       [ NUM_PORTS-1:0]                 held_lossless;
@@ -344,7 +352,10 @@ module kf_buf_arb
   // reads take turns with the writes of one bank only while no lossless read
   // waits, and lose a turn to lossless writes at most once in a row. Urgent
   // drains count as lossless writes, and lossless writes that can go into the
-  // holding buffer put off no read.
+  // holding buffer put off no read. A lossless read that is not urgent is put
+  // off for one cycle when two or more lossless writes of its bank wait, and
+  // then keeps the bank in the next cycle, so in a burst of lossless writes
+  // the reads and writes of a bank take turns.
   //
   // Everything here is worked out from the request flops beside the read
   // pick, and its grant only selects. The oldest lossless read is left
@@ -378,6 +389,14 @@ module kf_buf_arb
       second_keep[b] = |(second_lossless & ~held_older & rd_in_bank[b]);
     end
 
+    // Keeps that stay when lossless writes wait, worked out before the grant
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      oldest_stay[b] = oldest_keep[b] && (read_off_r[b] || !lane_backlog[b] ||
+          (|(oldest_lossless & i_rd_urgent & ~held_older & rd_in_bank[b])));
+      second_stay[b] = second_keep[b] && (read_off_r[b] || !lane_backlog[b] ||
+          (|(second_lossless & i_rd_urgent & ~held_older & rd_in_bank[b])));
+    end
+
     // Reads that stay waiting for each grant
     for (int b = 0; b < NUM_BANKS; b++) begin
       be_free[b] = i_rd_valid & ~rd_held & ~rd_lossless & rd_in_bank[b];
@@ -395,6 +414,8 @@ module kf_buf_arb
     oldest_served  = |(rd_grant & oldest_word);
     next_lossless  = oldest_served ? second_lossless : oldest_lossless;
     lossless_keeps = oldest_served ? second_keep : oldest_keep;
+    read_keeps     = oldest_served ? second_stay : oldest_stay;
+    read_off_nxt   = lossless_keeps & ~read_keeps;
 
     for (int b = 0; b < NUM_BANKS; b++) begin
       be_wait[b] = rd_go ? |(rd_grant & be_left[b]) : (be_free[b] != '0);
@@ -402,7 +423,9 @@ module kf_buf_arb
     lossless_wait = rd_go ? |(rd_grant & lossless_left) : |(i_rd_valid & rd_lossless);
 
     for (int b = 0; b < NUM_BANKS; b++) begin
-      lane_lossless[b]    = |(i_wr_valid & wr_lossless & wr_in_bank[b] & ~wr_held);
+      lane_lossless_req[b] = i_wr_valid & wr_lossless & wr_in_bank[b] & ~wr_held;
+      lane_lossless[b] = |lane_lossless_req[b];
+      lane_backlog[b] = |(lane_lossless_req[b] & (lane_lossless_req[b] - 1'b1));
       wr_lossless_wait[b] = lane_lossless[b] || (hold_avail[b] && hold_urgent[b]);
     end
     recent_bank = rd_go ? rd_go_bank : last_rd_bank_r;
@@ -414,7 +437,7 @@ module kf_buf_arb
       put_off_nxt[b] = be_claim && (be_bank == b[0]) && wr_lossless_wait[b] && !spill_ok[b] &&
           !put_off_r[b];
       be_keep[b] = be_claim && (be_bank == b[0]) && !put_off_nxt[b];
-      keep[b] = lossless_keeps[b] || be_keep[b];
+      keep[b] = read_keeps[b] || be_keep[b];
     end
   end
 
@@ -590,6 +613,7 @@ module kf_buf_arb
       drain_r        <= '0;
       wr_grant_r     <= '0;
       put_off_r      <= '0;
+      read_off_r     <= '0;
       be_kept_r      <= '0;
       rd_held_r      <= '0;
       wr_held_r      <= '0;
@@ -608,6 +632,7 @@ module kf_buf_arb
       drain_r        <= drain_go;
       wr_grant_r     <= lane_grant;
       put_off_r      <= put_off_nxt;
+      read_off_r     <= read_off_nxt;
       be_kept_r      <= be_keep;
       rd_held_r      <= rd_held_nxt;
       wr_held_r      <= wr_held_nxt;
@@ -732,12 +757,16 @@ module kf_buf_arb
   // read of its bank, is served in the next cycle, or else an older one that
   // was held or a read that has just turned urgent
   a_lossless_read_next :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|lossless_keeps) |=> (|(rd_served & ($past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|read_keeps) |=> (|(rd_served & ($past(
       next_lossless | (i_rd_valid & rd_lossless & rd_held & before_next)
   ) | (i_rd_urgent & ~$past(
       i_rd_urgent
   ))))));
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_lane_check
+    // A lossless read put off gives its bank to a write, never twice in a row
+    a_read_off_write :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) read_off_nxt[b] |->
+                     ((wr_go[b] || drain_go[b]) && !read_off_r[b]));
     a_lane_bank :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
         wr_grant[b]

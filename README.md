@@ -141,12 +141,12 @@ column is the requirement.
 | Lossless frame to a busy port behind a best-effort frame that the port took in its pick window while nine full-rate ports read queued lossless frames, at a 1 Gb/s MAC and at a full-rate MAC | one maximum-size frame: 1,038 cycles | 348 cycles at 1 Gb/s, 310 at the full rate | `make test` (`test_starved_best_effort_line`, `test_starved_best_effort_full`) |
 | No gap inside a frame at a 1 Gb/s MAC (`tready` high, `tvalid` low) | none | none in the 454 top-level tests, each of which checks every 1 Gb/s egress MAC, among them `test_start_reads.py`, which aims nine word 0 reads of idle ports at the word 1 read of a frame on the wire | `make test` |
 | No gap inside a frame at a 1 Gb/s MAC while the reads of the other ports turn urgent, every egress MAC at 1 Gb/s, load counted from the beats logged at the ports | none | not met. Two gaps of one cycle in 202,942 frames over the 34 runs of `test_continuity.py`, at most 1.92 words a cycle asked in any 64 cycles (1.78 and 1.79 around the gaps). Idle port 0 strips 4, 6 or 10 bytes of a frame that ends at every offset of the pick period of nine busy ports in step, with `line` and `mac` ingress pacing, alone or with lossless writes at the full stream rate from other ports around its take. Its first beat fell at every cycle from 28 before to 28 after the busy ports' next first beats, except 4 to 9 before them. The gaps came with a 64- or 65-byte frame stripped of both tags while seven ports wrote 65-byte GOOSE frames whose first cells share a bank (Known issues) | `make test` (`test_continuity.py`) |
-| Lossless frames to idle 1 Gb/s ports right behind full-rate writes: ten 64- to 128-byte GOOSE frames end in one cycle behind whole-word best-effort or SV frames on all ten ingress ports, two or three idle egress ports a round, 40 rounds per run, first cells in one bank or split | 40 cycles while the ports ask for at most two words a cycle over any 64 cycles | not met. 36 cycles at most with SV frames ahead and all first cells in one bank. 43, 45 and 44 cycles in the other three runs, all with 65-byte frames, at most 1.79 words a cycle asked | `make test` (`test_continuity.py::test_full_rate_writes`) |
+| Lossless frames to idle 1 Gb/s ports right behind full-rate writes: ten 64- to 128-byte GOOSE frames end in one cycle behind whole-word best-effort or SV frames on all ten ingress ports, two or three idle egress ports a round, 40 rounds per run, first cells in one bank or split | 40 cycles while the ports ask for at most two words a cycle over any 64 cycles | 36 cycles at most with best-effort frames ahead and all first cells in one bank, 35 with them split, 35 and 39 with SV frames ahead in one bank and split, at most 1.80 words a cycle asked in any 64 cycles, no gap at a 1 Gb/s MAC | `make test` (`test_continuity.py::test_full_rate_writes`) |
 | Lossless frame to a busy port that becomes eligible around the port's next pick, swept over the end of the frame in progress | one maximum-size frame: 1,038 cycles at 1 Gb/s, 424 at full AXI rate | 1,019 to 1,024 cycles at 1 Gb/s, 406 to 407 at full AXI rate. With the lossless frame's MAC at byte (`mac`) pacing: 1,021 to 1,024 and 406 to 407 | `make test` (`test_busy_port_pick_ahead`, `test_pick.py`) |
 | RTL line and branch coverage, top-level tests | 90% | 99.3% of lines, 99.3% of branches, 34 of 34 cover points of the test plan reached | `make coverage` |
 | Proofs at reduced sizes | pass | 12 of 12 tasks: scheduler wait bound and free list unbounded, buffer cells and counts bounded at depth 13 to 19, duplicate discard exactly-once bounded at depth 20 | `make formal` |
 | Murphi models of the duplicate discard | no error | 642,072 and 9,837,841 states, no error | `make model` |
-| Layout of every unit on IHP SG13G2, routed, both corners, after extraction | every net routed, no router DRC violation, no negative setup or hold slack | not met. With the current SDC `kf_regs`, `kf_stats`, `kf_queue_mgr`, `kf_sched`, `kf_admit` (five ports), both ingress ports and both egress ports pass on their final RTL, 0 DRC and 0 unrouted nets, worst setup +0.308 ns slow, worst hold +0.100 ns slow and +0.036 ns fast, worst input hold +0.100 ns slow and +0.136 ns fast. `kf_eof_pipe` misses hold at the fast corner by less than 1 ps on one endpoint. `kf_ddt` (eight stash entries) misses setup by 0.846 ns from `i_cfg_forget` and hold by 0.029 ns at one macro pin. `kf_buf_mgr` has no layout of its final RTL (`doc/layout.rst`) | `make pnr` |
+| Layout of every unit on IHP SG13G2, routed, both corners, after extraction | every net routed, no router DRC violation, no negative setup or hold slack | not met. With the current SDC `kf_regs`, `kf_stats`, `kf_queue_mgr`, `kf_sched`, `kf_admit` (five ports) and both egress ports pass on their final RTL, and both ingress ports on their RTL before the lossless write promotion, 0 DRC and 0 unrouted nets, worst setup +0.308 ns slow, worst hold +0.100 ns slow and +0.036 ns fast, worst input hold +0.100 ns slow and +0.136 ns fast. `kf_eof_pipe` misses hold at the fast corner by less than 1 ps on one endpoint. `kf_ddt` (eight stash entries) misses setup by 0.846 ns from `i_cfg_forget` and hold by 0.029 ns at one macro pin. `kf_buf_mgr` has no layout of its final RTL (`doc/layout.rst`) | `make pnr` |
 | All 30 mutants | killed, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent with eqy (m03), 2 waived (m25, m35). m13 left the table with its line, and m37 was drawn in its place | `make mutants` |
 | Synthesized netlist from X in Icarus, idle inputs | every control output known after reset | known from the first cycle after reset through the table clear and 500 cycles past it | `make gate` |
 | Top-level tests on the synthesized netlist | one test passes | 3 of 3 passed (`test_unicast_full_rate`, `test_forward_mask`, `test_copies_same_cycle[prp]`), on the synthesis netlist and on the netlist after the floorplan step, both of the `make synth` run at commit 38ef59c | `make gate` |
@@ -256,15 +256,19 @@ other problem it finds, or a pass, fails `make test`
   nine others start frames one after another. Two held reads in a row of one
   frame, each behind nine urgent reads, were not aimed at and are not ruled
   out either.
-- Target 4 is missed within the load of the specification when every ingress
-  port writes at the full stream rate right up to the lossless frames. In
-  `test_continuity.py::test_full_rate_writes` ten 65-byte GOOSE frames end in
-  one cycle behind two to four frames of 64 to 256 bytes and a 48-beat block
-  on each of the ten ingress ports, every egress MAC takes at 1 Gb/s, and the
-  frames to idle ports leave up to 45 cycles after their last byte in, with
-  at most 1.69 words a cycle asked in the windows around them, against 40.
-  Three of the four runs miss it, with best-effort and with SV frames ahead.
-  The cause has not been traced.
+- Target 4 is met in `test_continuity.py::test_full_rate_writes` with one
+  cycle to spare (39 cycles with SV frames ahead and split first cells), but
+  the microarchitecture note does not show the bound by hand for lossless
+  frames that end together right behind full-rate writes on every port. The
+  words ahead of a lossless frame in its port are written as lossless, and a
+  lossless read that is not urgent gives every other cycle of its bank to a
+  backlog of lossless writes, but added up in the worst order the writes of
+  ten such frames, while busy ports refill their word FIFOs from lossless
+  frames, take more than the 40 cycles allow (Full-rate writes ahead in the
+  microarchitecture note).
+- The lossless write promotion of the ingress port and the lossless read
+  put-off of the word arbiter change the architecture and have not had the
+  design review that such changes get (`doc/design_review.rst`).
 - The load of the `test_load_span.py` tests is counted from the beats logged
   at the ports, and an egress frame with a gap inside counts at its worst, so
   the true load is at most the figure given.
