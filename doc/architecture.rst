@@ -494,9 +494,9 @@ testbench holds the RTL to.
        words of its bank up to and including its own and n older lossless
        reads waiting
      - ``ready`` by t + 2 + n + k + 2, with k at most eight, while at most
-       one lossless write of its bank waits. With two or more waiting, a
-       read that is not urgent may lose one more cycle before each of these
-       n + 1 picks
+       one lossless write of its bank waits and its holding buffer has room.
+       Otherwise a read that is not urgent may lose one more cycle before
+       each of these n + 1 picks
    * - Metadata or link read with ``ready`` in cycle r
      - Response flag and data in r + 2
    * - Word write with ``ready`` in cycle r
@@ -560,9 +560,11 @@ the writes, the arbiter keeps at most one bank free for the next read:
    cycle and is picked instead. Held reads (see below) count here
    too, but keep no bank. When the oldest lossless read of a bank is held,
    that bank is kept for no younger read, so it goes to the drains. When
-   that read is not urgent and two or more lossless writes of its bank
-   wait, the bank is not kept, unless it was put off this way in the cycle
-   before. It then goes to a write, and the read follows a cycle later.
+   the read that would keep a bank is not urgent and two or more lossless
+   writes of that bank wait, or its holding buffer is full, the bank is not
+   kept, unless it was put off
+   this way in the cycle before. It then goes to a write, and the read
+   follows a cycle later.
 #. Otherwise, if no lossless read waits and best-effort reads are left
    waiting, one bank with waiting best-effort reads is kept: the bank other than that of the read picked
    now (or last picked, when none is picked now) when both banks have some.
@@ -670,7 +672,8 @@ beside the read pick, and let the grants only select:
   lossless read and for the oldest one of another word, and a table of the
   ports that read the same word tells which reads each grant serves. Whether
   either keep is put off for a backlog of lossless writes is worked out
-  beside it, from the write request flops and the put-off flop.
+  beside it, from the write request flops, the holding buffer's valid bits
+  and the put-off flop.
 
 The longest path then runs from the request flops through the read pick,
 the select of the kept bank and the lane and spill selects into the held
@@ -1015,8 +1018,8 @@ first cell at L - 9. At L - 6 the last word of the best-effort frame ahead of
 it enters the port's write request, for bank 0, where the first and last
 words of the nine other GOOSE frames are written in the same cycles. As a
 best-effort write it is ready only at L + 19, and the GOOSE words behind it
-in the port wait for it. They are ready at L + 22, L + 25 and L + 28, the descriptor
-is taken at L + 30, and the frame leaves its idle port at L + 45. In the run
+in the port wait for it. They are ready at L + 22, L + 25 and L + 28, the
+descriptor is taken at L + 30, and the frame leaves its idle port at L + 45. In the run
 with SV frames ahead, the GOOSE frame of interlink 9 (L = 26,960) gets the
 last of the ten first cells, at L + 2, and its words are ready only at
 L + 17, L + 21 and L + 24. From L + 3 on, every cycle gives one bank to a
@@ -1032,8 +1035,11 @@ and raises the class of a word that already waits, so a lossless frame
 never waits for a best-effort write that the lossless writes of other ports
 hold off. The word arbiter gives the bank of a lossless read that is not
 urgent to the writes every other cycle while two or more lossless writes of
-that bank wait, so a burst of lossless writes gets at least half of each
-bank against such reads. An urgent read is never put off, so the read
+that bank wait or its holding buffer is full, so a burst of lossless writes
+gets at least half of each bank against such reads. A full holding buffer
+counts because the writes that wait for its drains are held and count for
+nothing, and a bank kept for lossless reads in every cycle would never drain
+it (``tb_buf``, ``lossless_read_put_off``). An urgent read is never put off, so the read
 priority budget below keeps its urgent terms, and a read that is not
 urgent has until it turns urgent to lose these cycles. With both, the
 frames of the two traces leave their idle ports 34 and 39 cycles after their

@@ -353,7 +353,8 @@ module kf_buf_arb
   // waits, and lose a turn to lossless writes at most once in a row. Urgent
   // drains count as lossless writes, and lossless writes that can go into the
   // holding buffer put off no read. A lossless read that is not urgent is put
-  // off for one cycle when two or more lossless writes of its bank wait, and
+  // off for one cycle when two or more lossless writes of its bank wait, or
+  // its holding buffer is full, and
   // then keeps the bank in the next cycle, so in a burst of lossless writes
   // the reads and writes of a bank take turns.
   //
@@ -425,7 +426,8 @@ module kf_buf_arb
     for (int b = 0; b < NUM_BANKS; b++) begin
       lane_lossless_req[b] = i_wr_valid & wr_lossless & wr_in_bank[b] & ~wr_held;
       lane_lossless[b] = |lane_lossless_req[b];
-      lane_backlog[b] = |(lane_lossless_req[b] & (lane_lossless_req[b] - 1'b1));
+      lane_backlog[b] = |(lane_lossless_req[b] & (lane_lossless_req[b] - 1'b1)) ||
+          (hold_avail[b] && !hold_room[b]);
       wr_lossless_wait[b] = lane_lossless[b] || (hold_avail[b] && hold_urgent[b]);
     end
     recent_bank = rd_go ? rd_go_bank : last_rd_bank_r;

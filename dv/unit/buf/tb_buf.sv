@@ -1658,6 +1658,48 @@ module tb_buf;
     end_test();
   endtask
 
+  // Five ports keep lossless writes of bank 0 waiting, and the five others
+  // keep lossless reads of bank 0 waiting that never turn urgent. The reads
+  // give every other cycle of the bank to the backlog of writes, so each side
+  // gets at least a third of the bank. Without the put-off the reads would
+  // keep the bank in every cycle and only the holding buffer would take writes.
+  task automatic test_lossless_read_put_off();
+    localparam int RUN = 300;
+    localparam int WRITERS = 5;
+    localparam int SETTLE = 8;
+    int ids[NUM_PORTS];
+    int read_cycles;
+    int writes;
+    logic [NUM_PORTS-1:0] writers;
+    writers = NUM_PORTS'((1 << WRITERS) - 1);
+    start_test("lossless_read_put_off");
+    make_bank0_frames(ids, writers);
+    read_cycles = 0;
+    writes = 0;
+    for (int i = 0; i < RUN; i++) begin
+      begin_cycle();
+      keep_raised(ids, writers, ~writers, 1'b1, NUM_PORTS, 0, 1, 100, 0);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (!writers[p] && rd_valid[p]) begin
+          rd_req[p].lossless = 1'b1;
+        end
+      end
+      end_cycle();
+      if (i >= SETTLE) begin
+        read_cycles += int'(acc_rd != '0);
+        writes += $countones(acc_wr);
+      end
+    end
+    drain_requests(50);
+    check_reads_answered();
+    $display("tb_buf: lossless put-off %0d read cycles, %0d lossless writes in %0d cycles",
+             read_cycles, writes, RUN - SETTLE);
+    check(read_cycles >= (RUN - SETTLE) / 3, "lossless reads got less than a third of the bank");
+    check(writes >= (RUN - SETTLE) / 3, "lossless writes got less than a third of the bank");
+    release_and_drain(ids, '1);
+    end_test();
+  endtask
+
   // Five ports rewrite random bank 0 words of their own lossless two-cell
   // frames, raised again right after each ready, and five ports read those words
   // back, while bank 1 has nothing to write. Bank 0 then takes two writes in
@@ -2538,6 +2580,7 @@ module tb_buf;
     test_class_across_sides();
     test_two_write_lanes();
     test_read_put_off();
+    test_lossless_read_put_off();
     test_held_words();
     test_held_read_streams();
     test_lossless_two_lanes();
