@@ -760,7 +760,10 @@ gap go out. At 28 cycles it turned urgent at almost every frame start of a
 cycle, and with every quantum at its minimum one first beat in 390 came 8
 cycles late (``test_first_beat_deadline_at_minimum_quantum``). The reader
 keeps the flag from the cycle after the read is due until its ready, so it
-never falls early. The schedule starts once the frame's plan is in.
+never falls early. The schedule starts once the frame's plan is in. Word 1 is
+read before that (see Frame start below), so until the plan is in its due
+time is taken for the largest strip, three beats, and its flag is set in a
+flop of its own before the read is raised.
 
 Word 0 has a due time of its own, because a best-effort read goes only when
 no urgent or lossless read can, and ports reading lossless frames at the full
@@ -1099,10 +1102,10 @@ and best-effort words written as lossless because a lossless frame of their
 port follows them.
 
 A due word 0 read adds at most one urgent read per port, and the count of
-nine still holds. The reader raises word 0 ahead of the plan only once the
-frame ahead has issued its last read, and the active frame asks for the same
-word when it takes the request over, so a port still has one word read
-waiting at a time.
+nine still holds. The reader raises words 0 and 1 ahead of the plan only
+once the frame ahead has issued its last read, one after the other, and the
+active frame asks for the same word when it takes a request over, so a port
+still has one word read waiting at a time.
 
 *Frame continuity inside a frame.* A read turns due 28 cycles before the MAC
 needs its word and is then ready in time. The read of word k is raised once
@@ -1117,28 +1120,81 @@ urgent reads would exceed 19.5 cycles. We have not ruled this out. A word is
 held only for a short time after a lossless burst in its bank, so only the
 last words of a lossless frame that has just been written can be held.
 
-*Frame start.* The first beat of a frame goes out as soon as word 0 is in,
-and a 1 Gb/s MAC wants word 1 five to eight beats later, 10 to 17 cycles
-after the first beat depending on the bytes stripped. The read of word 1 must
-then be ready 6 to 13 cycles after the first beat. On an idle port it is
-raised when the frame becomes active, two cycles before the first beat can be
-taken when the metadata read does not wait, and it is due one cycle later.
-From there it is ready after three cycles and its waits, which may be eleven
-cycles without strips, nine with a VLAN tag stripped, six with an HSR tag
-stripped and four with both. The bound allows 10, or 20 when the word is
-held. On a busy port the first beat comes at least 17 cycles after the take,
-because the frame in progress has at most 8 bytes left and the gap follows,
-and word 1 turns due 18 cycles before it is needed, which is enough for a
-read that is not held. Word 0 turns due 18 cycles before a 1 Gb/s MAC would
-take the first beat, so a read that is not held is in the FIFO in time. The
-editor and the output register can then offer the first beat up to two cycles
-after the line would take it, which moves the frame start but leaves no gap
-inside the frame. So the bound is not met in every case at a frame start: an
-idle port whose edit strips a tag while nine other ports have urgent reads,
-and a lossless frame whose word 1 is still held. Holding the first beat until
-word 1 is ready closes both, but in our runs it cost one to three cycles in
-the one-bank collisions behind best-effort frames and with copies of a
-redundant frame, so the design does not hold it.
+*Frame start.* The first beat of a frame goes out once word 0 is in the FIFO
+and the plan is in. If word 0 has its ready in cycle r0, its response comes
+in r0 + 3, it is in the FIFO in r0 + 4, and the editor and the output
+register offer the first beat in F >= r0 + 5. A 1 Gb/s MAC takes beat 8 - s,
+the first that carries word 1, 2.56 (8 - s) cycles after the first beat, and
+the word must be in the FIFO a cycle before, so the read of word 1 must be
+ready by F + 8 when the edit strips three beats (10 bytes), and by F + 11,
+F + 13 and F + 16 for two, one and no beats.
+
+The reader therefore raises the read of word 1 in r0 + 1, the first cycle a
+port may ask again, whether or not the metadata is in. Word 1 lies in the
+head cell of every frame, because no stored frame is shorter than 60 bytes.
+Until the plan is in, the read is due when the line would reach beat 4 within
+the 18 cycles of a start read, which is the case for beat 5 of a frame that
+strips three beats, and on an idle port whose line is free the read is
+urgent from the cycle it is raised. When its word and the older reads of its
+bank are not held, it is then ready by r0 + 1 + 2 + 9 + 1 = r0 + 13 (the
+request flop and pick, nine older urgent reads, one write picked before it
+was seen, and the ready flop). That is F + 8 for the earliest F, so the read
+is in time with no cycle to spare, and a later first beat only adds margin.
+When the line is not free, the read turns due from the line schedule and is
+ready 13 cycles later, which is in time by the same count as any start read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term, from the ready of word 0 (r0)
+     - Cycles
+   * - Word 1 raised, urgent with its flag already set
+     - 1
+   * - Request flop and pick
+     - 1
+   * - Older urgent reads, one from each other port
+     - 9
+   * - A write picked before the read was seen
+     - 1
+   * - Ready flop
+     - 1
+   * - Ready of word 1, at the latest
+     - r0 + 13
+   * - Ready needed, first beat at the earliest (r0 + 5) and three beats
+       stripped
+     - r0 + 13
+
+Word 1 used to be raised only once the frame was active, two cycles after
+the metadata response, and the metadata read waits for older lossless
+metadata reads or for best-effort ones. In round 10 of
+``test_continuity.py::test_strip_start_nine_busy[both-best-line-held65]`` the
+idle port's word 0 was ready in cycle 13,707 and its first beat went out in
+13,712, but word 1 was raised only in 13,710. Nine busy ports had raised their
+word 0 reads in 13,709, and all ten turned urgent together, so the read of
+word 1 came ninth after them, ready in 13,721, and the MAC found beat 5
+missing in 13,725. Now the same frame has word 0 ready in 13,705 and word 1
+raised in 13,706, ahead of the busy ports, and ready in 13,709, and its first
+beat leaves in 13,710.
+
+A read that waits for the drains of a holding buffer (its own word held, or
+an older read of its bank whose word is held) can take the 23 cycles of the
+bound, r0 + 22, against the r0 + 13 needed with three beats stripped and
+r0 + 21 with none. The frame start is therefore still not covered when word
+1 of a frame that strips tags, or an older read of its bank, waits for a
+holding buffer while nine other ports have urgent reads. A word is held only
+for a short time after a lossless burst in its bank, and the reads of word 1
+and word 0 lie in different banks. Holding the first beat until word 1 is
+ready would close it, but it adds up to eight cycles to the latency of a
+frame whose word 1 waits behind urgent reads (one to three cycles in the
+one-bank collisions when it was tried), so the design does not do it.
+
+On a busy port the first beat comes at least 17 cycles after the take,
+because the frame in progress has at most 8 bytes left and the gap follows.
+Word 0 turns due 18 cycles before a 1 Gb/s MAC would take the first beat, so
+a read that is not held is in the FIFO in time, and word 1 follows it one
+cycle after its ready, with the same margin. The editor and the output
+register can offer the first beat up to two cycles after the line would
+take it, which moves the frame start but leaves no gap inside the frame.
 
 *Link reads.* A link read of a port is lossless, waits for at most nine
 older link reads, and is answered within 14 cycles. It is raised when the

@@ -628,13 +628,17 @@ first beat.
        which may take 23 cycles against 18, and for a busy port whose
        best-effort word 0 came after its gap.
      - high
-     - None yet. Holding the first beat until word 1 is in was tried and
-       cost the one-bank collision up to three cycles. The nine waiting
-       urgent reads cannot be built with ten ports, because starving a
-       1 Gb/s port's reads takes eight full-rate readers. The directed
-       cases show no gap.
+     - The reader asks for word 1 in the cycle after the ready of word 0,
+       before the metadata is in, urgent from then on an idle port, so
+       behind nine older urgent reads it is ready at F + 8, in time for
+       beat 5. Nine such reads were built with nine busy ports taking
+       together. A held word 1, or an older held read of its bank, is
+       still open (README, Known issues). Holding the first beat until
+       word 1 is in was tried and cost the one-bank collision up to three
+       cycles.
      - ``test_read_review.py::test_strip_start_idle_port`` and
-       ``test_strip_start_one_bank`` (no gap, 25 and 30 cycles)
+       ``test_strip_start_one_bank`` (no gap, 25 and 30 cycles),
+       ``test_continuity.py::test_strip_start_nine_busy`` (34 runs, no gap)
    * - An older urgent read of a held word closes its bank to younger reads
        that are not held, so a younger urgent read waits for the drains up
        to the older read's word (up to ten cycles more than its own bound).

@@ -110,7 +110,7 @@ module kf_egr_port
   logic      [SEND_BYTES_W-1:0] beat_bytes;
   logic                         beat_taken;
   logic                         window_open;
-  logic                         early_word;
+  logic      [             1:0] early_words;
   logic                         port_idle;
   logic      [WORD_COUNT_W-1:0] rd_pending;
   logic                         draining;
@@ -175,7 +175,7 @@ module kf_egr_port
       .o_flush_valid     (flush_valid),
       .i_flush_ready     (flush_ready),
       .o_flush_len       (flush_len),
-      .o_early_word      (early_word),
+      .o_early_words     (early_words),
       .i_sched_base      (sched_base),
       .i_sched_next      (sched_next),
       .i_strip_beats     (act_strip_r),
@@ -356,14 +356,14 @@ module kf_egr_port
   a_window_below_min_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     window_open |-> (plan_count <= PLAN_COUNT_W'(1)));
-  // A word without a plan can only be word 0 of the pending frame, read
+  // A word without a plan can only be word 0 or 1 of the pending frame, read
   // ahead of its metadata
   a_words_for_plans :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !word_empty |-> (!plan_empty || ((word_count == WORD_COUNT_W'(1)) && early_word)));
+    !word_empty |-> (!plan_empty || (int'(word_count) <= int'(early_words))));
   a_reads_for_plans :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    plan_empty |-> ((int'(word_count) + int'(rd_pending)) <= int'(early_word)));
+    plan_empty |-> ((int'(word_count) + int'(rd_pending)) <= int'(early_words)));
 
   // The edit adds at most a tag and an HSR tag or a trailer, and pads to 60
   // bytes, or to 66 with an inserted HSR tag

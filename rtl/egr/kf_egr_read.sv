@@ -1,9 +1,11 @@
 // Egress reader. A dequeued head waits in the pending slot for its metadata,
 // so one frame is prefetched while the active frame issues its word reads.
 // The metadata read and the read of word 0 go out in the cycle the head
-// arrives, word 0 only once the active frame has issued its last read. The
-// active frame reads the remaining words cell after cell and reads each
-// cell's link as soon as the cell becomes current. A word is requested only
+// arrives, word 0 only once the active frame has issued its last read. Word
+// 1 follows in the cycle after word 0's ready once it is due, still ahead of
+// the metadata, because a frame that strips tags shows it five beats after
+// the first. The active frame reads the remaining words cell after cell and
+// reads each cell's link as soon as the cell becomes current. A word is requested only
 // when the word FIFO has room for every outstanding response, and the head
 // cell is released when the response to the last word has arrived. Reads of
 // a lossless frame are lossless. A word read turns urgent when a 1 Gb/s line
@@ -80,8 +82,8 @@ module kf_egr_read
     input  logic i_flush_ready,
     output len_t o_flush_len,
 
-    // Word 0 of the pending frame requested before its plan
-    output logic o_early_word,
+    // Words of the pending frame requested before its plan
+    output logic [1:0] o_early_words,
 
     // Line time until a 1 Gb/s MAC reaches byte 0 of the active frame and of
     // a frame not planned yet, the beats the active frame's edit strips ahead
@@ -116,6 +118,11 @@ module kf_egr_read
   // the same level before the MAC wants the frame's first beat.
   localparam int START_BOUND = 13;
   localparam int START_LINE = LINE_CYCLE * (START_BOUND + 5);
+  // Word 1 is read right after word 0, before the plan is in, so its due
+  // time is taken for the largest strip (three beats), which shows it in beat 5
+  localparam int STRIP_BEATS_MAX = (HDR_MAX_BYTES + BEAT_BYTES - 1) / BEAT_BYTES;
+  localparam int WORD1_LINE = LINE_BYTE * BEAT_BYTES * (BEATS_PER_WORD - STRIP_BEATS_MAX - 1);
+  localparam int START1_LINE = START_LINE - WORD1_LINE;
 
   typedef enum logic [2:0] {
     PEND_IDLE,
@@ -125,11 +132,13 @@ module kf_egr_read
     PEND_PLAN
   } pend_state_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     EARLY_NONE,
     EARLY_WAIT,
     EARLY_REQ,
-    EARLY_DONE
+    EARLY_DONE,
+    EARLY_REQ1,
+    EARLY_DONE1
   } early_state_t;
 
   typedef enum logic [1:0] {
@@ -139,8 +148,11 @@ module kf_egr_read
     LINK_HAVE
   } link_state_t;
 
+  // An early word 1 is the frame's last word when the frame has two words,
+  // which is known only once the metadata is in
   typedef struct packed {
     logic  last;
+    logic  early1;
     cell_t head;
   } rd_tag_t;
 
@@ -158,6 +170,9 @@ module kf_egr_read
   logic                            pend_due_r;
   logic                            pend_due_nxt;
   logic                            next_due;
+  logic                            pend_due1_r;
+  logic                            pend_due1_nxt;
+  logic                            next_due1;
   early_state_t                    early_state_r;
   early_state_t                    early_state_nxt;
   egr_cfg_t                        pend_cfg_r;
@@ -190,6 +205,8 @@ module kf_egr_read
   logic                            act_lossless_nxt;
   logic                            act_hurry_r;
   logic                            act_hurry_nxt;
+  logic                            act_due1_r;
+  logic                            act_due1_nxt;
   logic                            sched_urgent_r;
   logic                            sched_urgent_nxt;
   sched_t                          sched_need;
@@ -205,6 +222,18 @@ module kf_egr_read
   logic         [ REL_COUNT_W-1:0] last_pending_nxt;
   logic                            flush_rel_valid_r;
   logic                            flush_rel_valid_nxt;
+  logic                            early1_open_r;
+  logic                            early1_open_nxt;
+  logic                            early1_rsp_r;
+  logic                            early1_rsp_nxt;
+  logic                            early1_last_r;
+  logic                            early1_last_nxt;
+  logic                            early1_rsp_now;
+  logic                            early1_resolve;
+  logic                            early1_push_now;
+  logic                            early1_push_rsp;
+  logic                            early1_unreserve;
+  cell_t                           rel_push_cell;
   cell_t                           flush_rel_cell_r;
   cell_t                           flush_rel_cell_nxt;
   logic                            rel_valid_r;
@@ -234,6 +263,11 @@ module kf_egr_read
   logic                            early_room;
   logic                            early_valid;
   logic                            early_fire;
+  logic                            early1_valid;
+  logic                            early1_fire;
+  logic                            early_word0_done;
+  logic                            early_word1_done;
+  logic                            two_words;
   logic                            act_rd_valid;
   logic                            pend_flushed;
   logic                            new_cell;
@@ -249,7 +283,8 @@ module kf_egr_read
   // Word 0 of the pending frame turns urgent once the MAC would want its first
   // beat within the start level, counted from the frames planned ahead of it.
   // The flag waits a flop, to keep the compare off the request.
-  assign next_due = i_sched_next <= sched_t'(START_LINE);
+  assign next_due  = i_sched_next <= sched_t'(START_LINE);
+  assign next_due1 = i_sched_next <= sched_t'(START1_LINE);
 
   // Pending slot
   always_comb begin
@@ -259,6 +294,7 @@ module kf_egr_read
     pend_lossless_nxt = pend_lossless_r;
     pend_hurry_nxt = pend_hurry_r;
     pend_due_nxt = pend_due_r || next_due;
+    pend_due1_nxt = pend_due1_r || next_due1;
     pend_cfg_nxt = pend_cfg_r;
     pend_meta_nxt = pend_meta_r;
     info_valid_nxt = 1'b0;
@@ -288,7 +324,8 @@ module kf_egr_read
 
     case (pend_state_r)
       PEND_IDLE: begin
-        pend_due_nxt = head_take && next_due;
+        pend_due_nxt  = head_take && next_due;
+        pend_due1_nxt = head_take && next_due1;
         if (head_take) begin
           pend_state_nxt          = i_meta_rd_ready ? PEND_META_WAIT : PEND_META_REQ;
           pend_cell_nxt           = i_head_cell;
@@ -350,12 +387,36 @@ module kf_egr_read
         end
       end
       EARLY_DONE: begin
+        if (early1_valid) begin
+          early_state_nxt = early1_fire ? EARLY_DONE1 : EARLY_REQ1;
+        end
+      end
+      EARLY_REQ1: begin
+        if (early1_fire) begin
+          early_state_nxt = EARLY_DONE1;
+        end
+      end
+      EARLY_DONE1: begin
       end
       default: begin
         early_state_nxt = EARLY_NONE;
       end
     endcase
-    if ((pend_to_act && (early_state_nxt != EARLY_DONE)) || o_frame_valid) begin
+    // The active frame takes over a word 1 request still waiting, and the
+    // words read early stay counted until the plan is pushed
+    if (pend_to_act) begin
+      case (early_state_nxt)
+        EARLY_DONE, EARLY_DONE1: begin
+        end
+        EARLY_REQ1: begin
+          early_state_nxt = EARLY_DONE;
+        end
+        default: begin
+          early_state_nxt = EARLY_NONE;
+        end
+      endcase
+    end
+    if (o_frame_valid) begin
       early_state_nxt = EARLY_NONE;
     end
 
@@ -368,6 +429,7 @@ module kf_egr_read
   // Word requests
   always_comb begin
     frame_words = frame_words_t'((32'(act_len) + WORD_BYTES - 1) >> WORD_OFFSET_W);
+    two_words = frame_words == frame_words_t'(2);
     last_cell_idx = act_last_word_r[FRAME_WORDS_W-1:WORD_IDX_W];
     new_cell = act_word_r[FRAME_WORDS_W-1:WORD_IDX_W] != act_cell_idx_r;
     cell_ok = !new_cell || (link_state_r == LINK_HAVE);
@@ -376,29 +438,47 @@ module kf_egr_read
     rel_room = (int'(rel_count) + int'(last_pending_r)) < REL_FIFO_DEPTH;
     act_rd_valid = act_valid_r && cell_ok && word_room && (!last_word || rel_room);
 
-    // Word 0 of the pending frame goes after the last read of the active one
+    // Words 0 and 1 of the pending frame go after the last read of the
+    // active one. Word 1 goes ahead of the plan only once it is due, which
+    // leaves the reads of busy ports as they were. Every frame has word 1 in
+    // its head cell, and word 1 asks for room for a release too, because it
+    // may be the last word.
     early_room = !act_valid_r && word_room;
     early_valid = early_room && ((head_take && !head_flush) || (early_state_r == EARLY_WAIT)
         || (early_state_r == EARLY_REQ));
+    early1_valid = early_room && rel_room && pend_due1_r
+        && ((early_state_r == EARLY_DONE) || (early_state_r == EARLY_REQ1));
 
     if (act_valid_r) begin
-      o_rd_req.cell_id  = new_cell ? link_next_r : act_cell_r;
-      o_rd_req.word     = act_word_r[WORD_IDX_W-1:0];
+      o_rd_req.cell_id = new_cell ? link_next_r : act_cell_r;
+      o_rd_req.word = act_word_r[WORD_IDX_W-1:0];
       o_rd_req.lossless = act_lossless_r;
-      o_rd_urgent       = sched_urgent_r || (act_hurry_r && (act_word_r == '0));
+      o_rd_urgent       = sched_urgent_r || (act_hurry_r && (act_word_r == '0))
+          || (act_due1_r && (act_word_r == frame_words_t'(1)));
+    end else if (early1_valid) begin
+      o_rd_req.cell_id  = pend_cell_r;
+      o_rd_req.word     = WORD_IDX_W'(1);
+      o_rd_req.lossless = pend_lossless_r;
+      o_rd_urgent       = pend_due1_r;
     end else begin
       o_rd_req.cell_id  = head_take ? i_head_cell : pend_cell_r;
       o_rd_req.word     = '0;
       o_rd_req.lossless = head_take ? i_head_lossless : pend_lossless_r;
       o_rd_urgent       = head_take ? head_hurry : (pend_hurry_r || pend_due_r);
     end
-    o_rd_valid  = act_rd_valid || early_valid;
-    rd_fire     = o_rd_valid && i_rd_ready;
-    act_fire    = act_rd_valid && i_rd_ready;
-    early_fire  = early_valid && i_rd_ready;
+    o_rd_valid = act_rd_valid || early_valid || early1_valid;
+    rd_fire = o_rd_valid && i_rd_ready;
+    act_fire = act_rd_valid && i_rd_ready;
+    early_fire = early_valid && i_rd_ready;
+    early1_fire = early1_valid && i_rd_ready;
 
-    tag_push    = rd_fire;
+    early_word0_done = (early_state_r == EARLY_DONE) || (early_state_r == EARLY_REQ1)
+        || (early_state_r == EARLY_DONE1) || early_fire;
+    early_word1_done = (early_state_r == EARLY_DONE1) || early1_fire;
+
+    tag_push = rd_fire;
     tag_in.last = act_valid_r && last_word;
+    tag_in.early1 = early1_valid;
     tag_in.head = act_valid_r ? act_head_r : o_rd_req.cell_id;
   end
 
@@ -417,6 +497,19 @@ module kf_egr_read
     first_due = act_valid_r && !o_frame_valid && (i_sched_base <= sched_t'(START_LINE));
   end
 
+  // Word 1 is due from the time the largest strip would need it, so its flag
+  // is set before the read is raised, in the cycle after word 0's ready. It
+  // counts from the pending frame until the plan is pushed.
+  always_comb begin
+    if (pend_to_act) begin
+      act_due1_nxt = pend_due1_r || next_due1;
+    end else if (o_frame_valid) begin
+      act_due1_nxt = act_due1_r || next_due1;
+    end else begin
+      act_due1_nxt = act_due1_r || (act_valid_r && (i_sched_base <= sched_t'(START1_LINE)));
+    end
+  end
+
   // Active frame and link reads
   always_comb begin
     act_valid_nxt     = act_valid_r;
@@ -431,11 +524,11 @@ module kf_egr_read
     link_next_nxt     = link_next_r;
 
     if (pend_to_act) begin
-      act_valid_nxt     = 1'b1;
+      act_valid_nxt     = !(early_word1_done && two_words);
       act_head_nxt      = pend_cell_r;
       act_cell_nxt      = pend_cell_r;
       act_cell_idx_nxt  = '0;
-      act_word_nxt      = frame_words_t'((early_state_r == EARLY_DONE) || early_fire);
+      act_word_nxt      = early_word1_done ? frame_words_t'(2) : frame_words_t'(early_word0_done);
       act_last_word_nxt = frame_words - 1'b1;
       act_lossless_nxt  = pend_lossless_r;
       act_hurry_nxt     = pend_hurry_r || pend_due_r || next_due;
@@ -475,9 +568,24 @@ module kf_egr_read
   end
 
   // Releases
+  // An early word 1 holds a release slot from its ready until the metadata
+  // shows whether the frame has more words. A two-word frame is released with
+  // the response of word 1, or at once when that response came first.
   always_comb begin
-    rel_push = i_rd_rsp && tag_out.last;
-    last_pending_nxt = last_pending_r + REL_COUNT_W'(act_fire && last_word) - REL_COUNT_W'(rel_push);
+    early1_rsp_now = i_rd_rsp && tag_out.early1;
+    early1_resolve = pend_to_act && (early1_open_r || early1_fire);
+    early1_push_now = early1_resolve && two_words && early1_rsp_r;
+    early1_push_rsp = early1_rsp_now && ((early1_resolve && two_words) || early1_last_r);
+    early1_unreserve = early1_resolve && !two_words;
+    early1_open_nxt = (early1_open_r || early1_fire) && !pend_to_act;
+    early1_rsp_nxt = (early1_rsp_r || (early1_rsp_now && early1_open_r)) && !pend_to_act;
+    early1_last_nxt = (early1_last_r && !early1_rsp_now)
+        || (early1_resolve && two_words && !early1_rsp_r && !early1_rsp_now);
+
+    rel_push = (i_rd_rsp && tag_out.last) || early1_push_rsp || early1_push_now;
+    rel_push_cell = early1_push_now ? pend_cell_r : tag_out.head;
+    last_pending_nxt = last_pending_r + REL_COUNT_W'(act_fire && last_word)
+        + REL_COUNT_W'(early1_fire) - REL_COUNT_W'(rel_push) - REL_COUNT_W'(early1_unreserve);
     flush_rel_valid_nxt = flush_rel_valid_r;
     flush_rel_cell_nxt = flush_rel_cell_r;
     rel_valid_nxt = rel_valid_r;
@@ -526,7 +634,7 @@ module kf_egr_read
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (rel_push),
-      .i_data (tag_out.head),
+      .i_data (rel_push_cell),
       .i_pop  (rel_pop),
       .o_data (rel_fifo_cell),
       .o_empty(rel_empty),
@@ -542,6 +650,7 @@ module kf_egr_read
       pend_lossless_r   <= 1'b0;
       pend_hurry_r      <= 1'b0;
       pend_due_r        <= 1'b0;
+      pend_due1_r       <= 1'b0;
       early_state_r     <= EARLY_NONE;
       pend_cfg_r        <= '0;
       pend_meta_r       <= '0;
@@ -558,11 +667,15 @@ module kf_egr_read
       act_last_word_r   <= '0;
       act_lossless_r    <= 1'b0;
       act_hurry_r       <= 1'b0;
+      act_due1_r        <= 1'b0;
       sched_urgent_r    <= 1'b0;
       link_state_r      <= LINK_IDLE;
       link_next_r       <= '0;
       last_pending_r    <= '0;
       flush_rel_valid_r <= 1'b0;
+      early1_open_r     <= 1'b0;
+      early1_rsp_r      <= 1'b0;
+      early1_last_r     <= 1'b0;
       flush_rel_cell_r  <= '0;
       rel_valid_r       <= 1'b0;
       rel_cell_r        <= '0;
@@ -573,6 +686,7 @@ module kf_egr_read
       pend_lossless_r   <= pend_lossless_nxt;
       pend_hurry_r      <= pend_hurry_nxt;
       pend_due_r        <= pend_due_nxt;
+      pend_due1_r       <= pend_due1_nxt;
       early_state_r     <= early_state_nxt;
       pend_cfg_r        <= pend_cfg_nxt;
       pend_meta_r       <= pend_meta_nxt;
@@ -589,11 +703,15 @@ module kf_egr_read
       act_last_word_r   <= act_last_word_nxt;
       act_lossless_r    <= act_lossless_nxt;
       act_hurry_r       <= act_hurry_nxt;
+      act_due1_r        <= act_due1_nxt;
       sched_urgent_r    <= sched_urgent_nxt;
       link_state_r      <= link_state_nxt;
       link_next_r       <= link_next_nxt;
       last_pending_r    <= last_pending_nxt;
       flush_rel_valid_r <= flush_rel_valid_nxt;
+      early1_open_r     <= early1_open_nxt;
+      early1_rsp_r      <= early1_rsp_nxt;
+      early1_last_r     <= early1_last_nxt;
       flush_rel_cell_r  <= flush_rel_cell_nxt;
       rel_valid_r       <= rel_valid_nxt;
       rel_cell_r        <= rel_cell_nxt;
@@ -621,7 +739,13 @@ module kf_egr_read
   assign o_frame_cfg = pend_cfg_r;
   assign o_flush_valid = (pend_state_r == PEND_READY) && pend_flush_r && !flush_rel_valid_r;
   assign o_flush_len = pend_meta_r.len;
-  assign o_early_word = (early_state_r == EARLY_DONE);
+  always_comb begin
+    case (early_state_r)
+      EARLY_DONE, EARLY_REQ1: o_early_words = 2'd1;
+      EARLY_DONE1:            o_early_words = 2'd2;
+      default:                o_early_words = 2'd0;
+    endcase
+  end
   assign o_rd_pending = tag_count;
 
 `ifndef SYNTHESIS
@@ -643,7 +767,12 @@ module kf_egr_read
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (early_state_r == EARLY_REQ) |-> early_valid);
   a_one_read_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(act_rd_valid && early_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {act_rd_valid, early_valid, early1_valid}
+  ));
+  a_early1_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (early_state_r == EARLY_REQ1) |-> (early1_valid || pend_to_act));
   a_meta_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 
     i_meta_rd_rsp |-> (pend_state_r == PEND_META_WAIT));
@@ -696,7 +825,18 @@ module kf_egr_read
 
   // A chain release follows the response to the frame's last word
   a_release_after_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_push |-> (i_rd_rsp && tag_out.last));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rel_push |-> ((i_rd_rsp && (tag_out.last || tag_out.early1)) || early1_push_now));
+  a_release_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_rd_rsp && tag_out.last, early1_push_rsp, early1_push_now}
+  ));
+  // A due word 1 is asked for, urgent, in the cycle after the ready of word 0
+  a_word1_after_word0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (early_fire && pend_due1_r) |=>
+    ((o_rd_valid && (o_rd_req.word == WORD_IDX_W'(1)) && o_rd_urgent) || !word_room || !rel_room));
+  a_early1_resolved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(early1_open_r && early1_last_r));
   a_cell_advance_linked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (act_fire && new_cell) |-> (link_state_r == LINK_HAVE));

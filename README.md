@@ -134,7 +134,7 @@ column is the requirement.
 | Lossless frame to an idle port, every port idle: ten 65-byte GOOSE frames, one from each port to another, first and last beats in one cycle, random destinations, 200 rounds per set, with the ten first cells split over both banks, all in bank 0 or all in bank 1 | 40 cycles | At 1 Gb/s ingress and egress, with the ingress beats spread over the wire time or handed over once their bytes are in: 23 to 37 cycles split, 21 to 35 in bank 0 and in bank 1. At the full AXI rate both ways: 25 to 39 cycles split, 23 to 37 in bank 0 and in bank 1 | `make test` (`test_ten_idle_ports`, `test_ten_idle_ports_one_bank`) |
 | Ten single-cell GOOSE frames ending in one cycle, to idle ports 0 and 1 and to eight busy ports, every first cell in the bank where the busy ports start their next frames | 40 cycles to an idle port, one maximum-size frame (1,038 cycles) to a busy port | 32 cycles to the idle ports, 139 to the busy ports, no gap at a 1 Gb/s MAC, with `line` and with byte-paced (`mac`) ingress | `make test` (`test_read_review.py::test_held_word_one_bank`) |
 | Lossless frames on random rounds: up to ten ending in one cycle, all in one bank or spread, 60 to 1,522 bytes, multicast GOOSE, copies of redundant frames, best-effort load on every port, pause on best-effort priorities, off, PRP, HSR and both in turn, register writes in flight; 12 runs of 20 rounds, and the 6 runs of the first seed again with byte-paced (`mac`) ingress | 40 cycles to an idle port, one maximum-size frame (1,038 cycles) to a busy port | 30 to 35 cycles to idle ports, 725 to 928 to busy ports, at most 18 cycles after the frame ahead. With `mac`: 29 to 34 cycles to idle ports, 768 to 931 to busy ports, at most 18 cycles after the frame ahead | `make test` (`test_lossless_latency_random`) |
-| Lossless frames to idle ports during and right after full-rate bursts on all ten ports, in and out: 65-byte GOOSE frames inside, at the end of or behind each port's burst of 64- to 256-byte frames, 80 rounds a run, the load counted from the beats logged at the ports | 40 cycles while the ports ask for at most two words a cycle over any 64 cycles | Short bursts (3 runs, worst 64-cycle window 1.18 to 1.19 words a cycle): 23 to 30 cycles. Longer bursts (6 runs, worst window 1.91 to 1.94 words a cycle): 23 to 34 cycles | `make test` (`test_load_span.py::test_full_rate_bursts`) |
+| Lossless frames to idle ports during and right after full-rate bursts on all ten ports, in and out: 65-byte GOOSE frames inside, at the end of or behind each port's burst of 64- to 256-byte frames, 80 rounds a run, the load counted from the beats logged at the ports | 40 cycles while the ports ask for at most two words a cycle over any 64 cycles | Short bursts (3 runs, worst 64-cycle window 1.18 to 1.19 words a cycle): 23 to 30 cycles. Longer bursts (6 runs, worst window 1.91 to 1.94 words a cycle): 23 to 34 cycles. Since word 1 is read ahead of the metadata, not met in `edge-3` (44 cycles, worst window 1.96 words a cycle), and the other runs pass, their figures not measured again | `make test` (`test_load_span.py::test_full_rate_bursts`) |
 | Lossless frames to idle ports under full-rate streams: seven ports send best-effort frames to each other at the full rate both ways, and 65-byte GOOSE frames go to the three idle ports, from those ports or from inside a busy port's stream, 80 rounds a run, the load counted as above | 40 cycles while the ports ask for at most two words a cycle over any 64 cycles | 4 runs, worst window 1.998 words a cycle: 23 to 27 cycles, from idle and from busy sources alike | `make test` (`test_load_span.py::test_full_rate_background`) |
 | Ten 65-byte lossless frames ending in one cycle in one bank, two of them copies of one redundant GOOSE frame | 40 cycles | 33 cycles without frames ahead, in PRP and in HSR, with `line` and with byte-paced (`mac`) ingress. With a best-effort frame ahead on every port: 30 to 31 cycles after reset and 38 over a sweep of the pick period with `line` pacing, 28 and 38 with `mac`. In every set, frames to busy ports are taken by the first pick window more than 31 cycles after their last byte in | `make test` (`test_idle_port_pick_collision_twin`, `test_lossless_after_best_effort`, `test_lossless_after_best_effort_sweep`) |
 | Lossless frame to a busy 1 Gb/s port while eight idle full-rate ports read 1,518-byte lossless frames | one maximum-size frame: 1,038 cycles | 841 cycles | `make test` (`test_busy_port_lossless_reads`) |
@@ -220,45 +220,23 @@ other problem it finds, or a pass, fails `make test`
   late entry shows only where a busy port opens a window after the 31
   cycles and before the entry. The other tests check the bound only
   through the 40-cycle bound at idle ports.
-- The frame continuity rule of the specification is broken at a frame
-  start: two runs of `test_continuity.py::test_strip_start_nine_busy`
-  (`both-best-mac-held` and `both-best-line-held65`) each show a 1 Gb/s MAC
-  a cycle without `tvalid` inside a frame. In the first, HSR mode is on
-  and edge port 0 strips the VLAN tag. Nine busy ports at 1 Gb/s drain
-  65-byte best-effort backlogs started in one cycle, with the next first
-  cells of all nine in one bank. A 64-byte GOOSE frame with a VLAN and an
-  HSR tag arrives from interlink 8 at byte pacing (`mac`) for idle port 0,
-  and 45 cycles after it is queued seven other ports (1 to 6 and 9) start
-  writing four 65-byte GOOSE frames each at the full stream rate, their first
-  cells all in one bank. In round 21 the frame's last byte is in at cycle
-  27,399 and its first beat leaves at 27,420, 14 cycles ahead of the busy
-  ports' next first beats. `tvalid` is low with `tready` high in cycle 27,433,
-  before beat 5, the first beat that carries stored word 1, and the frame
-  ends 2 cycles after its line time. At most 1.78 words a cycle are asked in
-  the 64-cycle windows up to the gap. The second run is the same with a
-  65-byte frame at line pacing. In its round 10, with the writes starting 19
-  cycles after the frame is queued, its last byte is in at cycle 13,687 and
-  its first beat leaves at 13,712, 16 cycles ahead of the busy ports,
-  and `tvalid` is low in cycles 13,725 and 13,726, again before beat 5 (only
-  in 13,725 before lossless reads that are not urgent were put off for a
-  backlog of lossless writes), and the frame ends 3 cycles after its line
-  time, with at most 1.79
-  words a cycle asked. This is the case that the Read priority
-  budget of the microarchitecture note leaves open: the read of word 1 of a
-  frame whose edit strips 10 bytes, behind the urgent reads of other ports
-  and possibly behind the drains of a holding buffer. Whether the word was
-  held, and how many urgent reads went first, cannot be seen at the ports. The
-  known-failure list takes only `latency` and `stall` misses, so these runs
-  fail `make test`. The other 32 runs of the file found no gap. They sweep a
-  frame whose edit strips 4, 6 or 10 bytes toward idle port 0 over the takes
-  of the nine busy ports, end ten single-cell GOOSE frames in one cycle with
-  their first cells in one bank, end ten GOOSE frames at ten idle ports with
-  the stripped one -4 to 15 cycles after the others, write whole-word frames
-  at the full stream rate on all ten ingress ports right up to ten GOOSE
-  frames that end in one cycle, and send long frames on one port while the
-  nine others start frames one after another. Two held reads in a row of one
-  frame, each behind nine urgent reads, were not aimed at and are not ruled
-  out either.
+- The frame continuity rule of the specification is not covered at a frame
+  start when the read of word 1 waits for a holding buffer. The reader asks
+  for word 1 in the cycle after the ready of word 0, before the metadata is
+  in, and on an idle port the read is urgent from then on. Behind nine older
+  urgent reads it is ready exactly when a 1 Gb/s MAC needs it for a frame
+  whose edit strips 10 bytes (Read priority budget in the microarchitecture
+  note). When word 1, or an older read of its bank, also waits for the
+  drains of a holding buffer, the bound is 9 cycles longer than the margin
+  with 10 bytes stripped and 1 cycle longer with none stripped, and this
+  case has not been aimed at by a test. Two held reads in a row of one
+  frame, each behind nine urgent reads, are not ruled out either.
+  `test_continuity.py::test_strip_start_nine_busy` found a gap before beat 5
+  in its `both-best-mac-held` and `both-best-line-held65` runs (cycles 27,433
+  and 13,725) while word 1 was still asked for only once the frame was
+  active. In neither was a word held: word 1 was simply raised a cycle after
+  the word 0 reads of nine busy ports and came ninth. All 34 runs of the
+  test now find no gap.
 - Target 4 is met in `test_continuity.py::test_full_rate_writes` with one
   cycle to spare (39 cycles with SV frames ahead and split first cells), but
   the microarchitecture note does not show the bound by hand for lossless
