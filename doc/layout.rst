@@ -280,7 +280,8 @@ latency after extraction`_).
      - +0.022 / -0.000
      - 0, 0
      - 0.471
-     - fails hold at the fast corner by less than 1 ps on one endpoint
+     - fails hold at the fast corner by less than 1 ps on one endpoint, on
+       the RTL before the lossless wait flag
    * - ``kf_stats``
      - full
      - 45,809
@@ -320,13 +321,13 @@ latency after extraction`_).
        banks, not laid out since
    * - ``kf_ddt``
      - 8 stash entries
-     - 41,259
+     - 38,630
      - 7.29
-     - -0.846 / +4.546
-     - +0.146 / -0.029
+     - +0.372 / +6.131
+     - +0.209 / +0.038
      - 0, 0
-     - 0.654
-     - fails setup from ``i_cfg_forget`` and hold at one macro pin
+     - 0.673
+     - passes
    * - ``kf_regs``
      - full
      - 29,408
@@ -344,7 +345,7 @@ latency after extraction`_).
      - +0.397 / +0.173
      - 0, 0
      - 0.351
-     - passes
+     - passes on the RTL before the early word 1 read
    * - ``kf_ing_port``
      - full
      - 21,997
@@ -353,7 +354,7 @@ latency after extraction`_).
      - +0.314 / +0.141
      - 0, 0
      - 0.343
-     - passes
+     - passes on the RTL before the lossless wait flag
    * - ``kf_ing_port_ring``
      - full
      - 21,706
@@ -362,7 +363,7 @@ latency after extraction`_).
      - +0.260 / +0.161
      - 0, 0
      - 0.322
-     - passes
+     - passes on the RTL before the lossless wait flag
    * - ``kf_egr_port``
      - full
      - 14,455
@@ -371,7 +372,7 @@ latency after extraction`_).
      - +0.182 / +0.132
      - 0, 0
      - 0.319
-     - passes
+     - passes on the RTL before the early word 1 read
 
 ``kf_regs``, ``kf_stats``, ``kf_queue_mgr`` and ``kf_sched`` were laid
 out with the SDC as it is now, its minimum input delay of 0.12 ns included,
@@ -450,18 +451,21 @@ tree. It routed with no violation in 114 minutes (41,259 cells) and misses
 timing in two places:
 
 * Setup at the slow corner, -0.846 ns on six bits of
-  ``u_match/p4_hit_entry_r``. The path starts at ``i_cfg_forget``, which
+  ``u_match/p4_hit_entry_r``. The path started at ``i_cfg_forget``, which
   feeds the aging compare of every way, stash entry and pipeline entry, and
-  runs through 21 cells after the 3.75 ns input delay. The input buffer
-  drives 0.19 pF with 1.17 ns of slew, a hold delay cell of 0.60 ns sits on
-  the last gate, and two weak NAND gates drive about 0.1 pF each. A flop on
-  ``i_cfg_forget`` inside the unit would take the input delay off the path.
-  It moves a change of ``DDT_FORGET`` by one cycle, which the
-  configuration timing of the interface specification has not been checked
-  against, so it was not made.
+  ran through 21 cells after the 3.75 ns input delay.
 * Hold at the fast corner, -0.029 ns at a data pin of a table macro
-  (``g_ram[2]``, fed from the shared write data flops of ``g_ram[0]``). The
-  other macro pins keep their margin.
+  (``g_ram[2]``, fed from the shared write data flops of ``g_ram[0]``).
+
+The table now registers the forget time on entry (``forget_r`` in
+``kf_ddt``), so a ``DDT_FORGET`` write reaches the compares one cycle
+later, as the interface specification states. Laid out again from a clone
+at commit 9c9dfbc, whose RTL of the table is that of this tree, with the
+same configuration, the unit routed with no violation in 113 minutes
+(38,630 cells) and passes: setup +0.372 ns slow and +6.131 ns fast, hold
++0.209 ns and +0.038 ns, input hold +0.209 ns and +0.272 ns. Every macro
+pin keeps its hold margin in this run. The earlier miss at ``g_ram[2]`` was
+not traced further.
 
 The layouts of this tree run from a clone whose SDC does not change during
 the run, because the flow's make rules make every step depend on the SDC,
@@ -598,6 +602,29 @@ The put-off of lossless reads for a backlog of lossless writes adds one
 term to each of the two keep candidates, worked out before the read grant
 selects between them, so it adds no level after the grant. It has not been
 synthesized or laid out either.
+
+The five-port unit with the interleaved banks, before the lossless read
+put-off of the arbiter, was laid out twice in this form. The first run,
+from a clone at commit 94467be, placed the sixteen bank macros in two
+blocks of two columns by four rows with 80 um channels between the rows,
+the logic between and above the blocks. After clock tree synthesis its
+worst setup slack was +0.04 ns at the slow corner, with 9,070 hold buffers
+for 7,581 input endpoints. Global route then overflowed. Its congestion
+report after five extra iterations listed 5,000 horizontal and 5,000
+vertical overflowing gcells (the report's limit) with 38,669 overflows
+among them, many with no horizontal capacity at all, around the macros and
+in the logic between them, and 31,435 after fifteen. After thirty extra
+iterations it started a second round of thirty.
+
+A vertical macro halo of 100 um (``MACRO_PLACE_HALO`` 40 100 in
+``syn/config.mk``) gives 200 um channels free of cells between the rows.
+The second run, from a clone at commit ed25c64 with the same RTL of the
+unit, had -0.04 ns of setup after clock tree synthesis, and its congestion
+report after five extra iterations listed 48,479 overflows, now mostly in
+the logic beside and above the macro blocks, so the wider channels did not
+help. Neither run had ended when this note was written. The unit's wiring
+runs between the macros and about 68,000 instances packed near them at the
+platform's placement density of 0.65, which no run has lowered.
 
 Port clock latency after extraction
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -964,16 +991,14 @@ prints its slack beside the unit's worst hold slack.
 Not run
 -------
 
-``kf_regs``, ``kf_stats``, ``kf_queue_mgr``, ``kf_sched`` and
-``kf_egr_port_ring`` pass on their final RTL with the current SDC. ``kf_admit`` (at five ports) passed with a
-minimum input delay of 0.3 ns, and ``kf_eof_pipe`` passed with it before
-the own-post parks were added to it. ``kf_buf_mgr``, ``kf_ddt``,
-``kf_eof_pipe``, ``kf_ing_port``, ``kf_ing_port_ring`` and ``kf_egr_port``
-have no routed timing, DRC count or unrouted net count
-of the final RTL. The last ``kf_ddt`` run, with the Metal2 cut of
-``kf_regs``, passed global route and went from 35,904 violations after its
-first detailed route iteration to 403 after its tenth before the runs had
-to end. ``make pnr`` does not lay out the top level, and nothing checks the
-paths between units. The layout is checked by the router's DRC and a power
-grid connectivity check only. Neither the GDS merge nor KLayout DRC, LVS or
-IR drop analysis is run.
+``kf_regs``, ``kf_stats``, ``kf_queue_mgr``, ``kf_sched``, ``kf_admit``
+(at five ports) and ``kf_ddt`` (at eight stash entries) pass on their final
+RTL with the current SDC. The ingress ports, the egress ports and
+``kf_eof_pipe`` were laid out on the RTL before the lossless wait flag, the
+early word 1 read and the lossless write promotion, and have no layout of
+the final RTL. Neither has ``kf_buf_mgr`` (see `Buffer manager`_).
+``kf_eof_pipe`` has the larger hold margin after global route in
+``syn/config.mk``, which no run has used yet. ``make pnr`` does not lay out
+the top level, and nothing checks the paths between units. The layout is
+checked by the router's DRC and a power grid connectivity check only.
+Neither the GDS merge nor KLayout DRC, LVS or IR drop analysis is run.

@@ -162,25 +162,32 @@ other problem it finds, or a pass, fails `make test`
 
 - `make pnr` has not passed. With the SDC as it is now (minimum input
   delay 0.12 ns) `kf_regs`, `kf_stats`, `kf_queue_mgr`, `kf_sched`,
-  `kf_admit` (five ports) and both ingress and both egress ports pass on
-  their final RTL, with 0 DRC violations and 0 unrouted nets, worst setup
+  `kf_admit` (five ports) and `kf_ddt` (eight stash entries) pass on their
+  final RTL, with 0 DRC violations and 0 unrouted nets, worst setup
   +0.308 ns slow (`kf_sched`) and worst hold +0.100 ns slow (`kf_stats`)
-  and +0.036 ns fast (`kf_queue_mgr`). The others do not:
-  - `kf_eof_pipe`, on a die of 1,250 um, routes with no violation and
-    misses hold at the fast corner by less than 1 ps on one flop fed by
-    another over a bare wire, after extraction took more than the 0.2 ns
-    margin that the hold repair had left. A margin of 0.3 ns made clock
-    tree synthesis fail to legalize its hold buffers.
-  - `kf_ddt` at eight stash entries routes with no violation and misses
-    setup at the slow corner by 0.846 ns on a path from `i_cfg_forget`
-    into the aging compare, and hold at the fast corner by 0.029 ns at one
-    table macro pin.
-  - `kf_buf_mgr` (88,029 cells at full size) has no layout of its final
-    RTL. Its last full-size run, on older RTL, failed setup by 8.07 ns
-    after clock tree synthesis and global route with 135,867 overflows.
-    `syn/config.mk` lays it out at five ports (34,054 cells after the
-    flow's synthesis on the RTL before the interleaved banks), which has
-    not finished.
+  and +0.036 ns fast (`kf_queue_mgr`). The others have no passing layout
+  of their final RTL:
+  - Both ingress ports and both egress ports passed on the RTL before the
+    lossless wait flag, the lossless write promotion and the early word 1
+    read, and were not laid out again.
+  - `kf_eof_pipe`, on a die of 1,250 um and on the RTL before the lossless
+    wait flag, routes with no violation and misses hold at the fast corner
+    by less than 1 ps on one flop fed by another over a bare wire, after
+    extraction took more than the 0.2 ns margin that the hold repair had
+    left. A margin of 0.3 ns from clock tree synthesis on failed to
+    legalize its hold buffers. `syn/config.mk` now gives it the 0.3 ns
+    margin only in the repair after global route, which no run has used.
+  - `kf_buf_mgr` at five ports has not got through global route. Two runs
+    on the RTL with the interleaved banks, before the lossless read
+    put-off, had worst setup slacks of +0.04 ns and -0.04 ns at the slow
+    corner after clock tree synthesis. In global route both overflowed in
+    the gcells around the bank macros and in the logic between them, and
+    went on into the router's extra iterations against overflow, the first
+    for more than 110 minutes. The second run had 200 um channels between
+    the macro rows instead of 80 um and overflowed as much. Neither run had
+    ended when this tree was committed (`doc/layout.rst`, Buffer manager).
+    Its last full-size run,
+    on older RTL, failed global route with 135,867 overflows.
 
   `kf_admit`, `kf_ddt` and `kf_buf_mgr` are laid out at a reduced size
   (five ports, eight stash entries, five ports), as the requirements allow
@@ -190,7 +197,7 @@ other problem it finds, or a pass, fails `make test`
   after extraction (0.25 ns in `kf_sched`, 0.33 ns in `kf_eof_pipe`,
   0.41 ns in `kf_admit`, 0.45 ns in `kf_stats`, 0.68 ns in
   `kf_queue_mgr`). Paths between units are checked only as port
-  budgets, and the interlink ingress port and the top level are not laid
+  budgets, and the top level is not laid
   out.
 - Hold is negative (-0.942 ns at the slow corner) at the inputs of the SRAM
   macros in the full-size synthesis, before there is a clock tree.
