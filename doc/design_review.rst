@@ -927,3 +927,151 @@ hand from the documents. L is the cycle of the last beat in.
        lossless waits for. Ports 0 and 3 are both promoted, so port 3's
        older frame goes first and port 0's GOOSE frame waits for it.
      - None of its own (wording)
+
+Write promotion, read put-off and early word 1
+----------------------------------------------
+
+Three changes were reviewed from the requirements, the microarchitecture
+note and the specification, with no RTL read: the ingress port writing the
+words ahead of a lossless frame of its port as lossless, the word arbiter
+putting off a lossless read that is not urgent for a backlog of lossless
+writes or a full holding buffer, and the egress reader asking for word 1 in
+the cycle after the ready of word 0. The figures are the reviewer's, worked
+by hand from the documents, and none of the faults below is fixed yet. A
+put-off read inside a frame, two put-off reads of one frame in a row, a
+full holding buffer, reset in mid-frame and the starvation of best-effort
+reads and writes came out without a fault. L is the cycle of the last beat
+in, r0 the ready of word 0 and F the cycle of the first beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Ten ingress ports at the full stream rate send best-effort frames to
+       seven busy 1 Gb/s ports and then untagged 65-byte GOOSE frames that
+       all end in L, so the words still waiting ahead of them are lossless
+       too. The busy ports have just taken SV frames, whose reads are
+       lossless and not yet due. Interlink 9's frame V goes to idle port 7.
+       Over 64 cycles the ports ask for about 1.4 words a cycle of writes
+       and 0.35 of reads, inside the two of the specification. V's first
+       cell comes last, at L + 2 as the note counts. Its word 0 lies in
+       bank 0, round robin can put a lossless write of bank 0 from each of
+       the nine other ports ahead of it, and while the oldest read is a
+       bank 0 read that is not due, bank 0 takes a write only every other
+       cycle. V's word 0 is then ready at about L + 22 and its last word at
+       L + 28. The descriptor is taken at L + 29, V enters its queue at
+       L + 36 against the 31 of the specification, and it leaves at L + 45
+       against 40. The note's own sum of these terms is more than 40, and
+       it leaves the bound unshown.
+     - high
+     - None yet, because neither change bounds it. Keeping a bank only for
+       urgent reads while lossless writes wait still loses a bank cycle to
+       each due word 0 read of a busy port, up to nine. Candidates are
+       first-cell grants for lossless frames two a cycle (one per bank) or
+       a first cell asked for with the start beat, so that word 0 is
+       written before L. Until one closes the bound the case belongs in the
+       known issues.
+     - ``test_full_rate_writes`` with the GOOSE frames' first beats offset
+       so that V's first cell is granted last, V's word 0 in the bank of
+       the busy ports' first reads, and the phase of the best-effort frames
+       swept. Expected: V enters its queue within 31 cycles and leaves
+       port 7 within 40 cycles of its last byte in (specification,
+       Latency). Not written yet.
+   * - An idle port with a 1 Gb/s MAC takes a lossless frame whose edit
+       strips a VLAN and an HSR tag (three beats). Nine busy ports' word 0
+       reads, raised before r0 + 1, turn urgent together just after a write
+       was picked on the bank of the first of them, so the word 1 read
+       raised in r0 + 1 is ready in r0 + 13, as the note's table gives. The
+       word is in the FIFO in r0 + 17, which is F + 12 with F = r0 + 5. The
+       MAC takes beat 4 in F + 11 (line free at F + 10.24), so in F + 12
+       the output register has no beat 5 and ``tvalid`` is low for one
+       cycle, although the MAC takes beat 5 on time in F + 13. The
+       specification keeps ``tvalid`` high from the first beat to ``tlast``,
+       and the note's own due level asks for the word in the FIFO when the
+       MAC takes the beat before, which means ready by F + 7. The Frame
+       start paragraph counts to beat 5 instead and finds no cycle to spare
+       where one is missing. A busy port whose word 0 is ready at the last
+       moment (13 cycles after it is due) has the same count, so its word 1
+       is one cycle short as well. Strips of two beats or fewer keep one
+       cycle or more.
+     - medium
+     - None yet. Offering the first beat no earlier than r0 + 6 when the
+       plan shows three stripped beats closes it, at one cycle of latency
+       for those frames only. The Frame start paragraph and its table
+       should count to the take of beat 4.
+     - ``test_continuity.py::test_strip_start_nine_busy`` with ``tvalid``
+       checked in every cycle from the first beat to ``tlast``, not only at
+       the MAC's takes, and the busy ports' takes swept so that their word
+       0 reads turn urgent one cycle after the idle port's word 1 read is
+       raised. Expected: ``tvalid`` high in every cycle of the frame
+       (specification, Frame continuity). Not written yet.
+   * - A stored frame of 60 to 64 bytes has two words, so word 1 is its
+       last word, and the last word is read only when its release has room
+       in the reader's eight-entry release FIFO. The reader now raises the
+       read of word 1 in r0 + 1, before the plan gives the length, and the
+       note does not say whether that read waits for release room. Case:
+       egress port 5 has eight releases waiting while the free engine is
+       behind on long frames of the other ports (about a hundred cycles in
+       the note), because it has just flushed a queue of short frames with
+       ``TX_EN`` clear or its MAC took short frames at the full AXI rate.
+       ``TX_EN`` is set again, and port 5 takes a 60-byte GOOSE frame whose
+       VLAN and HSR tags it strips, its MAC now at 1 Gb/s. If the read
+       waits, word 1 comes only after a release leaves, which with the free
+       engine behind can be tens of cycles, past the r0 + 13 of the budget,
+       and ``tvalid`` falls before beat 5. If it does not wait, the release
+       finds no room, which the note does not cover. A frame of 65 bytes or
+       more has the same question if every early word 1 read takes a
+       release slot.
+     - medium
+     - None yet. The note must state the rule. Raising word 1 early only
+       while the release FIFO has room, and otherwise holding the first
+       beat until word 1 is ready, keeps both the gate and continuity, and
+       costs latency only while the FIFO is full.
+     - A test that fills port 5's release FIFO as above, shown full by a
+       probe of the reader, and then sends the 60-byte GOOSE frame, with
+       the MAC at 1 Gb/s. Expected: ``tvalid`` high from the first beat to
+       ``tlast`` (specification, Frame continuity), every frame sent or
+       counted in ``TX_FLUSH`` once, and ``STATUS.FREE_CELLS`` back at
+       2,048 once traffic stops. Not written yet.
+   * - Words ahead of a lossless frame are now written as lossless, so the
+       last words of a best-effort frame can be held, but the note still
+       says that only the last words of a lossless frame that has just been
+       written can be held (Frame continuity inside a frame) and that a word
+       is held only after a lossless burst (Frame start). The open case of a
+       held word 1 at a frame start then also covers a 60-byte best-effort
+       frame of port 0 followed by a GOOSE frame, whose word 1 waits behind
+       nine GOOSE last words of bank 0, is raised and goes into bank 0's
+       holding buffer, and is taken by an idle port that strips its tags
+       while nine busy ports have urgent reads.
+     - low
+     - Reword both paragraphs and the known issue so that they include
+       best-effort words written as lossless.
+     - A ``test_continuity.py`` case with that frame and the every-cycle
+       check of ``tvalid``. Expected: ``tvalid`` high from the first beat
+       to ``tlast``. Not written yet.
+   * - The bound paragraph of Full-rate writes ahead says a lossless frame
+       of 64 bytes or more is classified at least 10 cycles before its last
+       byte at the full stream rate. With a VLAN and an HSR tag the
+       EtherType completes in the sixth beat, so a 64-byte frame is
+       classified at L - 9 and the words ahead of it turn lossless at
+       L - 8. Its first cell is asked for two cycles later than that of an
+       untagged frame, so ten such frames get their first cells up to two
+       cycles later than the L + 2 the paragraph uses.
+     - low
+     - State the figures for one and two tags, or the worst of them.
+     - None of its own (wording)
+   * - The buffer manager timing table, which the unit testbench holds the
+       RTL to, says what the put-off costs a read but not what it gives the
+       writes. With two or more lossless writes of a bank waiting, or its
+       holding buffer full, and the read that would keep the bank not
+       urgent, the bank takes a write or a drain in at least every second
+       cycle. The burst argument of the note rests on this.
+     - low
+     - Add the row.
+     - ``tb_buf`` (``lossless_read_put_off``) checking the cycles of that
+       row. Expected: a write or drain of the bank in at least every second
+       cycle while the condition holds.
