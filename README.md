@@ -254,9 +254,22 @@ other problem it finds, or a pass, fails `make test`
   ten such frames, while busy ports refill their word FIFOs from lossless
   frames, take more than the 40 cycles allow (Full-rate writes ahead in the
   microarchitecture note).
-- The lossless write promotion of the ingress port and the lossless read
-  put-off of the word arbiter change the architecture and have not had the
-  design review that such changes get (`doc/design_review.rst`).
+- The design review of the lossless write promotion, the lossless read
+  put-off and the early word 1 read (`doc/design_review.rst`, last section)
+  found by hand, with no test yet, that:
+  - target 4 can be missed behind full-rate writes within the load of the
+    specification. An SV frame to an idle port, ending with nine other
+    lossless frames right behind best-effort writes on all ten ports while
+    seven busy ports read SV frames, has its last word written about
+    L + 28, is in its queue about L + 36 and leaves about L + 45;
+  - a frame whose edit strips three beats, with word 1 behind nine older
+    urgent reads, reaches its FIFO one cycle after a 1 Gb/s MAC takes
+    beat 4, a gap inside the frame;
+  - the note does not say whether the early word 1 read of a 60- to
+    64-byte frame, which is also its last word, waits for room in the
+    release FIFO, and either answer can leave a gap or lose a release
+    behind eight waiting releases.
+  None of these is fixed.
 - The load of the `test_load_span.py` tests is counted from the beats logged
   at the ports, and an egress frame with a gap inside counts at its worst, so
   the true load is at most the figure given.
