@@ -14,8 +14,8 @@ from conftest import Miss
 from test_load_span import LOAD_WINDOW, LOAD_WORDS, SHARE, beat_shares, ingress_beats
 from test_mixed_rate import line_walk
 from test_read_review import Sender, check_banks, gaps, sweep
-from test_targets import (BUSY_LINE_LIMIT, CTRL, LATENCY_LIMIT, figure, first_cell_banks,
-                          goose_like, line_cycles)
+from test_targets import (BUSY_LINE_LIMIT, CTRL, LATENCY_LIMIT, cells, figure,
+                          first_cell_banks, goose_like, line_cycles)
 
 BEAT_BYTES = 4
 BYTE_SUBCYCLES = 16
@@ -205,6 +205,18 @@ def continuity(bench, name, least_frames, load):
     figure(f"{name}_late_frames", len(late), "frames")
     figure(f"{name}_gap_max", max(found.values(), default=0), "cycles")
     figure(f"{name}_gap_ports", sorted(found), "ports")
+
+
+def every_cycle(bench, name):
+    """Runs of tvalid low inside a frame at a 1 Gb/s egress MAC, counted in every cycle from
+    the first beat taken to tlast, whether or not the MAC asked for a beat in that cycle."""
+    runs = bench.log.tvalid_low
+    for port, first, cycles, start in runs[:20]:
+        bench.problems.append(f"port {port}: tvalid low for {cycles} cycles from cycle {first} "
+                              f"inside the frame started in cycle {start}")
+    figure(f"{name}_tvalid_low_runs", len(runs), "runs")
+    figure(f"{name}_tvalid_low_max", max((run[2] for run in runs), default=0), "cycles")
+    figure(f"{name}_tvalid_low_ports", sorted({run[0] for run in runs}), "ports")
 
 
 def latency_checks(bench, name, lossless, idle_ports, load=None):
@@ -433,6 +445,64 @@ def test_strip_start_nine_busy(bench, strip, backlog_kind, pacing, flood):
     bench.finish()
 
 
+# X strips a VLAN and an HSR tag, three beats, so its word 1 read is due as soon as it is
+# raised. The rounds move X's first beat against the nine busy ports' takes, so that in some
+# of them their word 0 reads turn urgent one cycle after X's word 1 read is raised and go
+# ahead of it. tvalid is checked in every cycle of every frame.
+
+EVERY_CYCLE_RUNS = [("lossless", "line"), ("best", "line"), ("lossless", "mac")]
+# Busy first beat less X's first beat in the rounds of that case, 14 when X's first beat
+# comes five cycles after the ready of its word 0 and less when it comes later. Phases of 8
+# and 9 are never seen, because the busy ports' word 0 reads then go ahead of X's and push
+# its first beat back.
+EVERY_CYCLE_PHASES = range(10, 17)
+
+
+@pytest.mark.parametrize("backlog_kind,pacing", EVERY_CYCLE_RUNS)
+def test_strip_start_every_cycle(bench, backlog_kind, pacing):
+    sender = Sender(bench)
+    line_egress(bench, pacing)
+    bench.port_cfg(X_PORT, rm.PORT_CTRL, x_ctrl("both"))
+
+    def queue_round(number, delay):
+        bench.wait(94 + delay)
+        data = x_frame("both", STRIP_START_SIZE, number, 0xEC0)
+        return [(X_SOURCE, sender.tx(X_SOURCE, data, 1 << X_PORT), data, X_PORT)]
+
+    offsets = [(offset, shift) for shift in (0, 1)
+               for offset in sweep(line_cycles(STRIP_START_BACKLOG))]
+    rounds = busy_rounds(bench, sender, STRIP_START_BACKLOG, backlog_kind, offsets,
+                         queue_round, aligned=True)
+    name = f"continuity_every_cycle_{backlog_kind}_{pacing}"
+    check_busy(bench, rounds)
+    check_aligned(bench, rounds, ())
+    check_x_length(bench, rounds, "both")
+
+    # Phases of X's first beat against the busy ports' nearest first beat
+    log = bench.log
+    markers = Markers(log)
+    starts = sorted(rx.first for rx in log.rx if rx.port in BUSY and not rx.abort)
+    phases = set()
+    for _, _, lossless in rounds:
+        rx = markers.get(X_PORT, lossless[0][2])
+        if rx:
+            phases.add(min(starts, key=lambda cycle: abs(cycle - rx.first)) - rx.first)
+    missing = sorted(set(EVERY_CYCLE_PHASES) - phases)
+    figure(f"{name}_busy_start_minus_x_start",
+           f"{min(phases, default=0)}..{max(phases, default=0)}", "cycles")
+    figure(f"{name}_case_phases_missing", missing, "cycles")
+    if missing:
+        bench.problems.append(f"busy first beats {missing} cycles after X's first beat never "
+                              f"seen, so the sweep missed the case")
+
+    every_cycle(bench, name)
+    latency_checks(bench, name, numbered(rounds), lambda number: {X_PORT})
+    load = offered_load(bench, name, {port: pacing for port in range(rm.NUM_PORTS)})
+    continuity(bench, name, len(rounds) * (1 + BACKLOG_FRAMES * len(BUSY)), load)
+    figure(f"{name}_rounds", len(rounds), "rounds")
+    bench.finish()
+
+
 # Ten single-cell GOOSE frames end in one cycle with every first cell in one bank, so their
 # final words wait in a holding buffer when the ports read them. X goes to idle port 0,
 # whose edit strips its tags, and the other nine to the busy ports, which take them at
@@ -594,6 +664,294 @@ def test_full_rate_writes(bench, banks, background):
     latency_checks(bench, name, lossless, lambda number: quiet_ports[number], load)
     continuity(bench, name, len(lossless), load)
     figure(f"{name}_goose_frames", len(lossless), "frames")
+    bench.finish()
+
+
+# Ten ingress ports write at the full stream rate up to untagged GOOSE frames that end in one
+# cycle L. Seven busy 1 Gb/s ports run a best-effort backlog in step and take at their next
+# pick the SV frames sent ahead of the GOOSE frames, so their reads are lossless and start in
+# the bank of V's word 0. V is the 65-byte frame of interlink 9 to idle port 7. With a lag the
+# other nine GOOSE frames are a beat longer, so V starts last and its first cell is asked for
+# last. The rounds move L over the busy ports' takes.
+
+LAST_GRANT_BUSY = tuple(range(7))
+LAST_GRANT_FEEDERS = {port: (port + 1) % 7 for port in LAST_GRANT_BUSY}
+LAST_GRANT_GOOSE = {**{port: (port + 3) % 7 for port in LAST_GRANT_BUSY}, 7: 8, 8: 9, 9: 7}
+LAST_GRANT_IDLE = {7, 8, 9}
+V_PORT = 9
+V_SIZE = 65
+LAST_GRANT_BACKLOG = 65
+LAST_GRANT_START = 100
+# SV first beats this many cycles after L, which puts their takes just before L or in it
+SV_TAKEN = range(0, 31)
+LAST_GRANT_LEAST_BUSY = 5
+
+
+@pytest.mark.parametrize("lag", [0, 1])
+def test_full_rate_writes_last_grant(bench, lag):
+    sender = Sender(bench)
+    bench.cfg(rm.HOLDOFF, 0)
+    bench.pace_all("full")
+    for port in range(rm.NUM_PORTS):
+        bench.stim.ready(port, "line")
+    bench.wait(400)
+
+    rounds = []
+    offsets = list(sweep(line_cycles(LAST_GRANT_BACKLOG)))
+    for number, offset in enumerate(offsets):
+        target = number % 2
+        for port in LAST_GRANT_BUSY:
+            bench.stim.ready(port, "off")
+        for index in range(BACKLOG_FRAMES):
+            for port, feeder in LAST_GRANT_FEEDERS.items():
+                sender.tx(feeder, frames.plain(LAST_GRANT_BACKLOG, feeder,
+                                               number * BACKLOG_FRAMES + index, tag=0xEB0),
+                          1 << port)
+        bench.sync()
+        bench.wait(200)
+        for port in LAST_GRANT_BUSY:
+            bench.stim.ready(port, "line")
+        bench.wait(LAST_GRANT_START + offset)
+
+        # Same beats on every port, so the GOOSE frames end together. The steer frames put
+        # each SV frame's first cell, and so the GOOSE frame's, in the round's bank.
+        sv = []
+        goose = []
+        for port in range(rm.NUM_PORTS):
+            sink = LAST_GRANT_BUSY[(port + 1) % len(LAST_GRANT_BUSY)]
+            before = sender.bank(port)
+            for size in STEER_ODD if before != target else STEER_EVEN:
+                sender.tx(port, frames.plain(size, port, sender.taken[port], tag=0xEB8),
+                          1 << sink)
+            data = frames.plain(64, port, number, tag=0xEC8, da=frames.SV_DA,
+                                ethertype=frames.ETYPE_SV)
+            sv.append((port, sender.tx(port, data, 1 << sink), data, sink))
+            ahead = 64 + (BEAT_BYTES * lag if port == V_PORT else 0)
+            sender.tx(port, frames.plain(ahead, port, sender.taken[port], tag=0xEB8), 1 << sink)
+            size = V_SIZE + (0 if port == V_PORT else BEAT_BYTES * lag)
+            data = goose_like(size, port, number, 0xED0)
+            dest = LAST_GRANT_GOOSE[port]
+            goose.append((number, port, sender.tx(port, data, 1 << dest), data, dest))
+        rounds.append((offset, sv, goose))
+        bench.sync()
+        bench.drain(100)
+    bench.settle()
+    bench.run(keep_errors=True)
+
+    name = f"continuity_last_grant_lag_{lag}"
+    log = bench.log
+    markers = Markers(log)
+    check_banks(bench, [(offset, None, [entry[1:] for entry in goose] + sv)
+                        for offset, sv, goose in rounds], lambda number: number % 2)
+
+    # A round reaches the case when the ten GOOSE frames end in one cycle L, V starts last,
+    # port 7 is idle and at least five busy ports start their SV frames just after L
+    reached = []
+    taken = []
+    for offset, sv, goose in rounds:
+        records = {port: log.completed(port, index) for _, port, index, _, _ in goose}
+        if None in records.values():
+            continue
+        ends = {record.last for record in records.values()}
+        v_first = records[V_PORT].first
+        others_first = max(record.first for port, record in records.items() if port != V_PORT)
+        end = ends.pop() if len(ends) == 1 else None
+        if end is None or v_first - others_first != lag:
+            continue
+        busy_taken = set()
+        for port, index, data, sink in sv:
+            rx = markers.get(sink, data)
+            if rx and rx.first - end in SV_TAKEN:
+                busy_taken.add(sink)
+        taken.append(len(busy_taken))
+        if len(busy_taken) >= LAST_GRANT_LEAST_BUSY:
+            v_rx = markers.get(7, goose[V_PORT][3])
+            if v_rx:
+                reached.append((offset, v_rx.first - end))
+    figure(f"{name}_rounds", len(rounds), "rounds")
+    figure(f"{name}_aligned_rounds", len(taken), "rounds")
+    figure(f"{name}_busy_sv_taken_max", max(taken, default=0), "ports")
+    figure(f"{name}_reached_rounds", len(reached), "rounds")
+    figure(f"{name}_v_latency_reached", f"{min((latency for _, latency in reached), default=-1)}"
+           f"..{max((latency for _, latency in reached), default=-1)}", "cycles")
+    v_all = [markers.get(7, goose[V_PORT][3]).first - log.completed(V_PORT, goose[V_PORT][2]).last
+             for _, _, goose in rounds
+             if markers.get(7, goose[V_PORT][3]) and log.completed(V_PORT, goose[V_PORT][2])]
+    figure(f"{name}_v_latency_max", max(v_all, default=-1), "cycles")
+    figure(f"{name}_ingress_stall_max", max(log.stall.values(), default=0), "cycles")
+    if not reached:
+        bench.problems.append("no round had the GOOSE frames ending together, V last and five "
+                              "busy ports just taking SV frames")
+
+    lossless = [entry for _, _, goose in rounds for entry in goose]
+    load = offered_load(bench, name, {port: "full" for port in range(rm.NUM_PORTS)})
+    latency_checks(bench, name, lossless, lambda number: LAST_GRANT_IDLE, load)
+    every_cycle(bench, name)
+    continuity(bench, name, len(lossless), load)
+    bench.finish()
+
+
+# Egress port 5 flushes short frames with TX_EN clear just as seven ports at the full AXI rate
+# end long frames together, so the free engine is behind and the flushed frames' releases
+# wait. TX_EN is set again and port 5, its MAC at 1 Gb/s, takes a 60-byte GOOSE frame whose
+# VLAN and HSR tags it strips. The stored frame has two words, so word 1 is its last word and
+# is read before the plan is in. The rounds move the GOOSE frame against the flush.
+
+RELEASE_PORT = 5
+RELEASE_LONG = {0: 1, 1: 2, 2: 3, 3: 4, 4: 6, 6: 7, 7: 0}
+RELEASE_LONG_SIZE = 1518
+RELEASE_SHORT_SIZE = 60
+# Eight flushed frames, one release each, fill the reader's release FIFO. With more, the
+# flush stops at eight until the free engine catches up, and the rest are sent once TX_EN is
+# set again.
+RELEASE_WAITING = 8
+RELEASE_SHORT_SOURCES = (0, 1, 2, 3, 4, 6, 7, 0)
+RELEASE_SHORT_AT = 360
+RELEASE_GOOSE_SIZE = 60
+RELEASE_DELAYS = range(40, 240, 4)
+
+
+def held_cells(bench, cycle, markers):
+    """Cells of every frame that had started in by cycle and had not yet left every egress
+    port it went to, an upper bound on the cells the buffer may hold then."""
+    log = bench.log
+    held = 0
+    for record in log.txq:
+        if record.first > cycle:
+            continue
+        frame = bench.stim.frame(record.port, record.index)
+        dests = [port for port in range(rm.NUM_PORTS) if frame.dest >> port & 1]
+        leaving = [markers.get(port, frame.data) for port in dests]
+        if record.last >= cycle or any(rx and rx.last >= cycle for rx in leaving):
+            held += cells(len(frame.data))
+    return held
+
+
+def test_early_word_release_wait(bench):
+    bench.cfg(rm.HOLDOFF, 0)
+    bench.cfg(rm.RED_CTRL, rm.MODE_HSR)
+    bench.pace_all("full")
+    for port in range(rm.NUM_PORTS):
+        bench.stim.ready(port, "line")
+    bench.wait(400)
+
+    rounds = []
+    for number, delay in enumerate(RELEASE_DELAYS):
+        for port in RELEASE_LONG:
+            bench.stim.ready(port, "off")
+        for port, feeder in RELEASE_LONG.items():
+            bench.tx(feeder, frames.plain(RELEASE_LONG_SIZE, feeder, number, tag=0xEE0),
+                     1 << port)
+        bench.port_cfg(RELEASE_PORT, rm.PORT_CTRL, x_ctrl("both") & ~rm.TX_EN)
+        bench.sync()
+        bench.wait(50)
+        for port in RELEASE_LONG:
+            bench.stim.ready(port, "on")
+        bench.wait(RELEASE_SHORT_AT)
+        short = []
+        for count, port in enumerate(RELEASE_SHORT_SOURCES):
+            data = frames.plain(RELEASE_SHORT_SIZE, port, number * RELEASE_WAITING + count,
+                                tag=0xEE8)
+            short.append((port, len(bench.stim.frames[port]), data))
+            bench.tx(port, data, 1 << RELEASE_PORT)
+        bench.wait(delay)
+        bench.port_cfg(RELEASE_PORT, rm.PORT_CTRL, x_ctrl("both"))
+        status = len(bench.apb)
+        bench.rd(rm.STATUS, check=False)
+        data = x_frame("both", RELEASE_GOOSE_SIZE, number, 0xEF0)
+        goose = (number, X_SOURCE, len(bench.stim.frames[X_SOURCE]), data, RELEASE_PORT)
+        bench.tx(X_SOURCE, data, 1 << RELEASE_PORT)
+        rounds.append((delay, short, goose, status))
+        bench.sync()
+        bench.drain(100)
+    # Port 5's transmit counters are checked below, because the specification does not say
+    # how long the flush may take, so a short frame may be taken after TX_EN is set again
+    bench.sync()
+    bench.drain()
+    bench.read_counters([port for port in range(rm.NUM_PORTS) if port != RELEASE_PORT])
+    end_status = len(bench.apb) - 2
+    transmit = {}
+    for counter in ("TX_FRAMES", "TX_FLUSH"):
+        transmit[counter] = len(bench.apb)
+        bench.rd(rm.stat_reg(RELEASE_PORT, counter), check=False)
+    bench.run(keep_errors=True)
+
+    name = "continuity_early_word_release"
+    log = bench.log
+    markers = Markers(log)
+
+    # A round reaches the case when every short frame was flushed, port 5 was idle when the
+    # GOOSE frame was in, and the buffer still held at least eight cells of frames that had
+    # left, so their releases had not all been freed
+    waiting = []
+    flush_to_goose = []
+    sent_rounds = set()
+    sent = 0
+    for number, (delay, short, goose, status) in enumerate(rounds):
+        seen = sum(1 for _, _, data in short if markers.get(RELEASE_PORT, data))
+        sent += seen
+        if seen:
+            sent_rounds.add(number)
+            continue
+        read = log.apb[status]
+        free = read.data >> 16 & 0xFFF
+        waiting.append(rm.NUM_CELLS - free - held_cells(bench, read.cycle, markers))
+        arrival = log.completed(goose[1], goose[2])
+        shorts_in = max(log.completed(port, index).last for port, index, _ in short
+                        if log.completed(port, index))
+        if arrival:
+            flush_to_goose.append(arrival.last - shorts_in)
+    figure(f"{name}_rounds", len(rounds), "rounds")
+    figure(f"{name}_unreturned_cells", f"{min(waiting, default=-1)}..{max(waiting, default=-1)}",
+           "cells")
+    figure(f"{name}_short_in_to_goose_in",
+           f"{min(flush_to_goose, default=-1)}..{max(flush_to_goose, default=-1)}", "cycles")
+    reached = sum(1 for cells_left in waiting if cells_left >= RELEASE_WAITING)
+    figure(f"{name}_reached_rounds", reached, "rounds")
+    figure(f"{name}_rounds_short_sent", len(sent_rounds), "rounds")
+    figure(f"{name}_short_sent", sent, "frames")
+    if not reached:
+        bench.problems.append(f"no round had {RELEASE_WAITING} cells of sent frames still "
+                              f"unreturned when the GOOSE frame was queued")
+
+    # Frame sent whole, stripped and padded to 60 bytes
+    for delay, _, goose, _ in rounds:
+        rx = markers.get(RELEASE_PORT, goose[3])
+        if rx and len(rx.data) != RELEASE_GOOSE_SIZE:
+            bench.problems.append(f"delay {delay}: GOOSE frame left with {len(rx.data)} bytes")
+
+    free_end = log.apb[end_status].data >> 16 & 0xFFF
+    figure(f"{name}_free_cells_end", free_end, "cells")
+    if free_end != rm.NUM_CELLS:
+        bench.problems.append(f"FREE_CELLS {free_end} after the drain")
+    # Every short frame sent once or counted in TX_FLUSH once
+    frames_read = log.apb[transmit["TX_FRAMES"]].data
+    flush_read = log.apb[transmit["TX_FLUSH"]].data
+    shorts = len(rounds) * RELEASE_WAITING
+    figure(f"{name}_tx_flush", flush_read, "frames")
+    if frames_read != len(rounds) + sent or flush_read != shorts - sent:
+        bench.problems.append(f"port 5 counted {frames_read} frames sent and {flush_read} "
+                              f"flushed, {len(rounds) + sent} and {shorts - sent} seen")
+
+    load = offered_load(bench, name, {port: "full" for port in range(rm.NUM_PORTS)})
+    latency_checks(bench, name, [goose for _, _, goose, _ in rounds],
+                   lambda number: set() if number in sent_rounds else {RELEASE_PORT}, load)
+    every_cycle(bench, name)
+    found = gaps(log)
+    figure(f"{name}_gap_max", max(found.values(), default=0), "cycles")
+    if found:
+        bench.problems.append(f"underruns on ports {sorted(found)}")
+
+    # The model flushes every short frame, so on port 5 the short frames seen are taken out of
+    # the compare, and are each seen once at most
+    short_data = {data for _, short, _, _ in rounds for _, _, data in short}
+    seen_port = bench.log.frames(RELEASE_PORT)
+    if len(seen_port) != len(set(seen_port)):
+        bench.problems.append("a frame left port 5 twice")
+    egress = bench.egress
+    bench.egress = lambda: {port: [data for data in found_data
+                                   if port != RELEASE_PORT or data not in short_data]
+                            for port, found_data in egress().items()}
     bench.finish()
 
 

@@ -228,6 +228,9 @@ class SimLog:
     rx_ready: list = field(default_factory=list)
     bus_in_reset: list = field(default_factory=list)
     cut_transfers: list = field(default_factory=list)
+    # Runs of tvalid low inside a frame at a 1 Gb/s egress MAC, as (port, first cycle,
+    # cycles, cycle of the frame's first beat)
+    tvalid_low: list = field(default_factory=list)
     done: int = None
     returncode: int = None
     path: Path = None
@@ -288,6 +291,7 @@ _LOG_PATTERNS = {
     "rxready": re.compile(r"rxready (\d+) (\d+) ([01])$"),
     "rstbus": re.compile(r"rstbus (\d+) ([01]) ([01]) ([01])$"),
     "apbcut": re.compile(r"apbcut (\d+) ([0-9a-f]+) (\d+)$"),
+    "txlow": re.compile(r"txlow (\d+) (\d+) (\d+) (\d+)$"),
 }
 
 
@@ -334,6 +338,8 @@ def parse_log(text):
             log.bus_in_reset.append(BusInReset(int(values[0]), *flags))
         elif word == "apbcut":
             log.cut_transfers.append(CutTransfer(int(values[0]), int(values[1], 16), int(values[2])))
+        elif word == "txlow":
+            log.tvalid_low.append(tuple(map(int, values)))
         elif word == "reset":
             log.resets.append(Reset(int(values[0]), int(values[1])))
         else:

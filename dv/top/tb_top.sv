@@ -139,6 +139,13 @@ module tb_top;
   longint gap_frame[NUM_PORTS];
   int gap_beat[NUM_PORTS];
 
+  // Open run of cycles with tvalid low inside a frame at a 1 Gb/s MAC, whether or not the
+  // MAC asked for a beat. It is logged, not an error, so only tests that check every cycle
+  // of a frame read it.
+  longint low_cycles[NUM_PORTS];
+  longint low_first[NUM_PORTS];
+  longint low_frame[NUM_PORTS];
+
   // Pause state of each egress link partner: the bits of the last pause command of the
   // port, and those of its schedule
   bit pause_sched_on[NUM_PORTS][NUM_PRIOS];
@@ -165,6 +172,14 @@ module tb_top;
                          gap_frame[port]));
     end
     gap_cycles[port] = 0;
+  endfunction
+
+  function automatic void close_low(int port);
+    if (low_cycles[port] != 0) begin
+      log_line($sformatf("txlow %0d %0d %0d %0d", port, low_first[port], low_cycles[port],
+                         low_frame[port]));
+    end
+    low_cycles[port] = 0;
   endfunction
 
   // Earliest line time of a beat, counted from the start of the frame's wire time
@@ -364,6 +379,7 @@ module tb_top;
       line_ready = 1'b0;
       line_frame = 1'b0;
       gap_cycles[p] = 0;
+      low_cycles[p] = 0;
       held = 1'b0;
       held_data = '0;
       held_keep = '0;
@@ -394,6 +410,15 @@ module tb_top;
         // Underrun. A frame is watched from a first beat taken at 1 Gb/s pacing to its tlast
         // beat, and a reset or a change of pacing ends the watch. A MAC on the wire cannot
         // wait, so every cycle it asks for a beat and gets none is a gap.
+        if (rst_n && line_ready && line_frame && tx_tvalid[p] !== 1'b1) begin
+          if (low_cycles[p] == 0) begin
+            low_first[p] = cycle;
+            low_frame[p] = frame_first;
+          end
+          low_cycles[p]++;
+        end else begin
+          close_low(p);
+        end
         if (!rst_n || !line_ready) begin
           close_gap(p);
           line_frame = 1'b0;
@@ -913,6 +938,7 @@ module tb_top;
 
     apb_release();
     foreach (gap_cycles[port]) close_gap(port);
+    foreach (low_cycles[port]) close_low(port);
     foreach (ingress_stall_max[port]) log_line($sformatf("stall %0d %0d", port, ingress_stall_max[port]));
     log_line($sformatf("done %0d", cycle));
     $fclose(log_fd);
