@@ -980,7 +980,13 @@ in, r0 the ready of word 0 and F the cycle of the first beat.
        the busy ports' first reads, and the phase of the best-effort frames
        swept. Expected: V enters its queue within 31 cycles and leaves
        port 7 within 40 cycles of its last byte in (specification,
-       Latency). Not written yet.
+       Latency). Written as
+       ``test_continuity.py::test_full_rate_writes_last_grant``, with the
+       other nine frames one beat longer in one run so that V starts last.
+       It passes: V leaves 30 to 36 cycles after its last byte in the 54
+       rounds that reach the case and 40 at most over all rounds, at most
+       1.87 words a cycle asked in any 64 cycles. Queue entry is not seen
+       at the ports.
    * - An idle port with a 1 Gb/s MAC takes a lossless frame whose edit
        strips a VLAN and an HSR tag (three beats). Nine busy ports' word 0
        reads, raised before r0 + 1, turn urgent together just after a write
@@ -1008,7 +1014,11 @@ in, r0 the ready of word 0 and F the cycle of the first beat.
        the MAC's takes, and the busy ports' takes swept so that their word
        0 reads turn urgent one cycle after the idle port's word 1 read is
        raised. Expected: ``tvalid`` high in every cycle of the frame
-       (specification, Frame continuity). Not written yet.
+       (specification, Frame continuity). Written as
+       ``test_continuity.py::test_strip_start_every_cycle``, beside
+       ``test_strip_start_nine_busy``, with X's first beat swept from 28
+       cycles before to 28 after the busy ports' first beats. It passes:
+       ``tvalid`` never fell inside a frame in 342 rounds.
    * - A stored frame of 60 to 64 bytes has two words, so word 1 is its
        last word, and the last word is read only when its release has room
        in the reader's eight-entry release FIFO. The reader now raises the
@@ -1036,7 +1046,16 @@ in, r0 the ready of word 0 and F the cycle of the first beat.
        the MAC at 1 Gb/s. Expected: ``tvalid`` high from the first beat to
        ``tlast`` (specification, Frame continuity), every frame sent or
        counted in ``TX_FLUSH`` once, and ``STATUS.FREE_CELLS`` back at
-       2,048 once traffic stops. Not written yet.
+       2,048 once traffic stops. Written as
+       ``test_continuity.py::test_early_word_release_wait``. The ports
+       show no probe of the reader, so the test flushes eight frames and
+       checks from ``STATUS`` that cells of sent frames are still
+       unreturned when the GOOSE frame is queued. It passes: no gap, the
+       GOOSE frame leaves its idle port 21 cycles after its last byte in at
+       most and ``FREE_CELLS`` is back at 2,048. In 9 of its 50 rounds
+       some of the eight frames were still not flushed 47 cycles after
+       their last byte in, and were sent once ``TX_EN`` was set, which the
+       specification does not rule on.
    * - Words ahead of a lossless frame are now written as lossless, so the
        last words of a best-effort frame can be held, but the note still
        says that only the last words of a lossless frame that has just been

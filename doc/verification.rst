@@ -239,7 +239,13 @@ Test plan
        frame is walked against its line time, checked against the model and,
        when lossless, against target 4, and the load of every 64-cycle window
        is counted from the logged beats and must stay within two words a
-       cycle
+       cycle. Three runs follow the cases of the last design review: a
+       GOOSE frame of interlink 9 whose first cell comes last behind
+       full-rate writes while seven busy ports take SV frames, the stripped
+       frame to port 0 with ``tvalid`` checked in every cycle of every
+       frame, and a 60-byte stripped GOOSE frame taken right after its
+       port flushed eight frames while the free engine is behind. Each
+       finds from the logged beats and counters that it reached its case
    * - ``test_cell_boundary.py``
      - a pausing GOOSE frame that fills one cell exactly and ends with a
        ``tkeep`` 0 beat or is cut by a start bit, with its pair one cell

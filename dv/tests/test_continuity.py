@@ -887,11 +887,15 @@ def test_early_word_release_wait(bench):
     flush_to_goose = []
     sent_rounds = set()
     sent = 0
+    unflushed_for = []
     for number, (delay, short, goose, status) in enumerate(rounds):
         seen = sum(1 for _, _, data in short if markers.get(RELEASE_PORT, data))
         sent += seen
         if seen:
             sent_rounds.add(number)
+            unflushed_for.append(log.apb[status].cycle
+                                 - max(log.completed(port, index).last
+                                       for port, index, _ in short))
             continue
         read = log.apb[status]
         free = read.data >> 16 & 0xFFF
@@ -910,6 +914,7 @@ def test_early_word_release_wait(bench):
     figure(f"{name}_reached_rounds", reached, "rounds")
     figure(f"{name}_rounds_short_sent", len(sent_rounds), "rounds")
     figure(f"{name}_short_sent", sent, "frames")
+    figure(f"{name}_short_in_to_tx_en_when_sent", max(unflushed_for, default=-1), "cycles")
     if not reached:
         bench.problems.append(f"no round had {RELEASE_WAITING} cells of sent frames still "
                               f"unreturned when the GOOSE frame was queued")

@@ -142,6 +142,9 @@ column is the requirement.
 | No gap inside a frame at a 1 Gb/s MAC (`tready` high, `tvalid` low) | none | none in the 507 top-level tests, each of which checks every 1 Gb/s egress MAC, among them `test_start_reads.py`, which aims nine word 0 reads of idle ports at the word 1 read of a frame on the wire | `make test` |
 | No gap inside a frame at a 1 Gb/s MAC while the reads of the other ports turn urgent, every egress MAC at 1 Gb/s, load counted from the beats logged at the ports | none | none in 204,413 frames over the 34 runs of `test_continuity.py`, at most 1.92 words a cycle asked in any 64 cycles. Idle port 0 strips 4, 6 or 10 bytes of a frame that ends at every offset of the pick period of nine busy ports in step, with `line` and `mac` ingress pacing, alone or with lossless writes at the full stream rate from other ports around its take, among them the two runs that showed a gap before the early word 1 read (a 64- or 65-byte frame stripped of both tags while seven ports wrote 65-byte GOOSE frames whose first cells share a bank) | `make test` (`test_continuity.py`) |
 | Lossless frames to idle 1 Gb/s ports right behind full-rate writes: ten 64- to 128-byte GOOSE frames end in one cycle behind whole-word best-effort or SV frames on all ten ingress ports, two or three idle egress ports a round, 40 rounds per run, first cells in one bank or split | 40 cycles while the ports ask for at most two words a cycle over any 64 cycles | 36 cycles at most with best-effort frames ahead and all first cells in one bank, 35 with them split, 35 and 39 with SV frames ahead in one bank and split, at most 1.80 words a cycle asked in any 64 cycles, no gap at a 1 Gb/s MAC | `make test` (`test_continuity.py::test_full_rate_writes`) |
+| Lossless frame V of interlink 9 to idle port 7 granted its first cell last: ten untagged GOOSE frames end in one cycle behind full-rate writes on all ten ingress ports, seven busy 1 Gb/s ports taking SV frames just before, V's word 0 in the bank of their first reads, 57 rounds over their pick period, V started with the others or one cycle after them | 40 cycles while the ports ask for at most two words a cycle over any 64 cycles | 30 to 36 cycles in the 54 rounds that reach the case, 40 at most over all 114, at most 1.87 words a cycle asked in any 64 cycles, no gap | `make test` (`test_continuity.py::test_full_rate_writes_last_grant`) |
+| No cycle with `tvalid` low inside a frame at a 1 Gb/s MAC, counted in every cycle and not only at the MAC's takes, for a frame to idle port 0 whose edit strips a VLAN and an HSR tag while nine busy ports take, 114 rounds per run over their pick period, best-effort and lossless backlogs, `line` and `mac` ingress pacing | none | none in 342 rounds, at most 0.68 words a cycle asked in any 64 cycles | `make test` (`test_continuity.py::test_strip_start_every_cycle`) |
+| 60-byte GOOSE frame stripped of both tags at idle 1 Gb/s port 5 right after it flushed eight frames with `TX_EN` clear while seven full-rate ports ended 1,518-byte frames, 50 rounds | no gap, every frame sent or flushed once, `FREE_CELLS` 2,048 after | no gap in every-cycle checks, 21 cycles at most to the idle port, 7 to 67 cells of sent frames still unreturned when the GOOSE frame was queued, `FREE_CELLS` 2,048 | `make test` (`test_continuity.py::test_early_word_release_wait`) |
 | Lossless frame to a busy port that becomes eligible around the port's next pick, swept over the end of the frame in progress | one maximum-size frame: 1,038 cycles at 1 Gb/s, 424 at full AXI rate | 1,019 to 1,024 cycles at 1 Gb/s, 406 to 407 at full AXI rate. With the lossless frame's MAC at byte (`mac`) pacing: 1,021 to 1,024 and 406 to 407 | `make test` (`test_busy_port_pick_ahead`, `test_pick.py`) |
 | RTL line and branch coverage, top-level tests | 90% | 99.3% of lines, 99.3% of branches, 34 of 34 cover points of the test plan reached | `make coverage` |
 | Proofs at reduced sizes | pass | 12 of 12 tasks: scheduler wait bound and free list unbounded, buffer cells and counts bounded at depth 13 to 19, duplicate discard exactly-once bounded at depth 20 | `make formal` |
@@ -256,7 +259,7 @@ other problem it finds, or a pass, fails `make test`
   microarchitecture note).
 - The design review of the lossless write promotion, the lossless read
   put-off and the early word 1 read (`doc/design_review.rst`, last section)
-  found by hand, with no test yet, that:
+  found by hand that:
   - target 4 can be missed behind full-rate writes within the load of the
     specification. An SV frame to an idle port, ending with nine other
     lossless frames right behind best-effort writes on all ten ports while
@@ -269,7 +272,19 @@ other problem it finds, or a pass, fails `make test`
     64-byte frame, which is also its last word, waits for room in the
     release FIFO, and either answer can leave a gap or lose a release
     behind eight waiting releases.
-  None of these is fixed.
+  None of these is fixed. Tests aimed at each
+  (`test_continuity.py::test_full_rate_writes_last_grant`,
+  `test_strip_start_every_cycle` and `test_early_word_release_wait`) pass,
+  so the faults are not seen at the ports, but the first leaves its idle
+  port exactly at the 40 cycles in some rounds and the bound is still not
+  shown by hand.
+- An egress port with `TX_EN` clear can leave frames untaken while its
+  releases wait for the free engine, up to 47 cycles after their last byte
+  in within eight flushed frames in `test_early_word_release_wait`, and
+  frames still queued when `TX_EN` is set again are sent instead of flushed.
+  The specification gives no bound on how long a flush takes, so which of
+  them is flushed is not fixed at the ports
+  (`test_continuity.py::test_early_word_release_wait` accepts either).
 - The load of the `test_load_span.py` tests is counted from the beats logged
   at the ports, and an egress frame with a gap inside counts at its worst, so
   the true load is at most the figure given.
