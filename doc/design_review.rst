@@ -1018,7 +1018,12 @@ in, r0 the ready of word 0 and F the cycle of the first beat.
        ``test_continuity.py::test_strip_start_every_cycle``, beside
        ``test_strip_start_nine_busy``, with X's first beat swept from 28
        cycles before to 28 after the busy ports' first beats. It passes:
-       ``tvalid`` never fell inside a frame in 342 rounds.
+       ``tvalid`` never fell inside a frame in 342 rounds. The same check
+       in every run of ``test_strip_start_nine_busy`` fails in
+       ``both-best-mac-held``, where seven ports write 65-byte GOOSE frames
+       around X's take: ``tvalid`` is low for one cycle at F + 12 (cycle
+       132,509, first beat in 132,497), a cycle in which the MAC takes no
+       beat, so the testbench's gap check alone passes.
    * - A stored frame of 60 to 64 bytes has two words, so word 1 is its
        last word, and the last word is read only when its release has room
        in the reader's eight-entry release FIFO. The reader now raises the

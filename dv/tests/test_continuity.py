@@ -437,6 +437,7 @@ def test_strip_start_nine_busy(bench, strip, backlog_kind, pacing, flood):
     figure(f"{name}_busy_start_minus_x_start_missing",
            sorted(set(range(low, high + 1)) - phases), "cycles")
     check_x_length(bench, rounds, strip)
+    every_cycle(bench, name)
     latency_checks(bench, name, numbered(rounds), lambda number: {X_PORT})
     load = offered_load(bench, name, {port: "full" if port in writers else pacing
                                       for port in range(rm.NUM_PORTS)})
