@@ -982,10 +982,10 @@ in, r0 the ready of word 0 and F the cycle of the first beat.
        port 7 within 40 cycles of its last byte in (specification,
        Latency). Written as
        ``test_continuity.py::test_full_rate_writes_last_grant``, with the
-       other nine frames one beat longer in one run so that V starts last.
-       It passes: V leaves 30 to 36 cycles after its last byte in the 54
-       rounds that reach the case and 40 at most over all rounds, at most
-       1.87 words a cycle asked in any 64 cycles. Queue entry is not seen
+       other nine frames one or two beats longer in two of its three runs
+       so that V starts last. It passes: V leaves 29 to 36 cycles after its
+       last byte in the 82 rounds that reach the case and 40 at most over
+       all 171 rounds, at most 1.87 words a cycle asked in any 64 cycles. Queue entry is not seen
        at the ports.
    * - An idle port with a 1 Gb/s MAC takes a lossless frame whose edit
        strips a VLAN and an HSR tag (three beats). Nine busy ports' word 0

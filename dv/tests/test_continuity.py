@@ -688,7 +688,7 @@ SV_TAKEN = range(0, 31)
 LAST_GRANT_LEAST_BUSY = 5
 
 
-@pytest.mark.parametrize("lag", [0, 1])
+@pytest.mark.parametrize("lag", [0, 1, 2])
 def test_full_rate_writes_last_grant(bench, lag):
     sender = Sender(bench)
     bench.cfg(rm.HOLDOFF, 0)

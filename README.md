@@ -142,7 +142,7 @@ column is the requirement.
 | No gap inside a frame at a 1 Gb/s MAC (`tready` high, `tvalid` low) | none | none in the 507 top-level tests, each of which checks every 1 Gb/s egress MAC, among them `test_start_reads.py`, which aims nine word 0 reads of idle ports at the word 1 read of a frame on the wire | `make test` |
 | No gap inside a frame at a 1 Gb/s MAC while the reads of the other ports turn urgent, every egress MAC at 1 Gb/s, load counted from the beats logged at the ports | none | none in 204,413 frames over the 34 runs of `test_continuity.py`, at most 1.92 words a cycle asked in any 64 cycles. Idle port 0 strips 4, 6 or 10 bytes of a frame that ends at every offset of the pick period of nine busy ports in step, with `line` and `mac` ingress pacing, alone or with lossless writes at the full stream rate from other ports around its take, among them the two runs that showed a gap before the early word 1 read (a 64- or 65-byte frame stripped of both tags while seven ports wrote 65-byte GOOSE frames whose first cells share a bank) | `make test` (`test_continuity.py`) |
 | Lossless frames to idle 1 Gb/s ports right behind full-rate writes: ten 64- to 128-byte GOOSE frames end in one cycle behind whole-word best-effort or SV frames on all ten ingress ports, two or three idle egress ports a round, 40 rounds per run, first cells in one bank or split | 40 cycles while the ports ask for at most two words a cycle over any 64 cycles | 36 cycles at most with best-effort frames ahead and all first cells in one bank, 35 with them split, 35 and 39 with SV frames ahead in one bank and split, at most 1.80 words a cycle asked in any 64 cycles, no gap at a 1 Gb/s MAC | `make test` (`test_continuity.py::test_full_rate_writes`) |
-| Lossless frame V of interlink 9 to idle port 7 granted its first cell last: ten untagged GOOSE frames end in one cycle behind full-rate writes on all ten ingress ports, seven busy 1 Gb/s ports taking SV frames just before, V's word 0 in the bank of their first reads, 57 rounds over their pick period, V started with the others or one cycle after them | 40 cycles while the ports ask for at most two words a cycle over any 64 cycles | 30 to 36 cycles in the 54 rounds that reach the case, 40 at most over all 114, at most 1.87 words a cycle asked in any 64 cycles, no gap | `make test` (`test_continuity.py::test_full_rate_writes_last_grant`) |
+| Lossless frame V of interlink 9 to idle port 7 granted its first cell last: ten untagged GOOSE frames end in one cycle behind full-rate writes on all ten ingress ports, seven busy 1 Gb/s ports taking SV frames just before, V's word 0 in the bank of their first reads, 57 rounds over their pick period, V started with the others or one or two cycles after them | 40 cycles while the ports ask for at most two words a cycle over any 64 cycles | 29 to 36 cycles in the 82 rounds that reach the case, 40 at most over all 171, at most 1.87 words a cycle asked in any 64 cycles, no gap | `make test` (`test_continuity.py::test_full_rate_writes_last_grant`) |
 | No cycle with `tvalid` low inside a frame at a 1 Gb/s MAC, counted in every cycle and not only at the MAC's takes, for a frame to idle port 0 whose edit strips a VLAN and an HSR tag while nine busy ports take, 114 rounds per run over their pick period, best-effort and lossless backlogs, `line` and `mac` ingress pacing | none | not met. None in the 342 rounds of `test_strip_start_every_cycle`, at most 0.68 words a cycle asked in any 64 cycles. The same check in the 18 runs of `test_strip_start_nine_busy` finds one cycle low in `both-best-mac-held`, 12 cycles after the first beat, in which the MAC took no beat (Known issues) | `make test` (`test_continuity.py::test_strip_start_every_cycle`, `test_strip_start_nine_busy`) |
 | 60-byte GOOSE frame stripped of both tags at idle 1 Gb/s port 5 right after it flushed eight frames with `TX_EN` clear while seven full-rate ports ended 1,518-byte frames, 50 rounds | no gap, every frame sent or flushed once, `FREE_CELLS` 2,048 after | no gap in every-cycle checks, 21 cycles at most to the idle port, 7 to 67 cells of sent frames still unreturned when the GOOSE frame was queued, `FREE_CELLS` 2,048 | `make test` (`test_continuity.py::test_early_word_release_wait`) |
 | Lossless frame to a busy port that becomes eligible around the port's next pick, swept over the end of the frame in progress | one maximum-size frame: 1,038 cycles at 1 Gb/s, 424 at full AXI rate | 1,019 to 1,024 cycles at 1 Gb/s, 406 to 407 at full AXI rate. With the lossless frame's MAC at byte (`mac`) pacing: 1,021 to 1,024 and 406 to 407 | `make test` (`test_busy_port_pick_ahead`, `test_pick.py`) |
