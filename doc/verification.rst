@@ -49,6 +49,17 @@ stays at 1 Gb/s pacing from the first beat on, and a reset ends the watch,
 since the abort beat after it closes the frame. A pause rise or a ``TX_EN``
 write does not end it, because a started frame finishes.
 
+The specification asks for more than that: ``tvalid`` stays high in every
+cycle of the frame, also where the MAC asks for no beat. The testbench logs
+every such cycle of a watched frame as well (``txlow`` lines), without
+failing the run, and the tests that follow the design review's continuity
+cases (``test_continuity.py``, ``test_strip_start_nine_busy``,
+``test_strip_start_every_cycle``, ``test_full_rate_writes_last_grant`` and
+``test_early_word_release_wait``) fail on any of them. A cycle with
+``tvalid`` low in which the MAC takes nothing costs the wire nothing, but
+it is outside the rule, and a MAC that runs slightly faster would find the
+beat missing.
+
 The runner (``dv/top/kftm_sim.py``) replays the log on the model
 (``dv/model/kf_model.py``) in the order the frames completed, and the test
 compares every egress frame, every register read and every counter with the
