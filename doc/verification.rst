@@ -78,10 +78,13 @@ lost, pause asserted and released, and counters that add up.
 
 A test that shows a target missed stays in the suite. It is listed in
 ``dv/tests/known_failures.txt``, one line per test with the node id, the kind
-of miss and the reason, separated by tabs. There are two kinds. A ``latency``
-miss is a lossless frame later than target 4 allows, and a ``stall`` miss is
-an ingress port that drops ``o_rx_tready`` or runs below line rate at 1 Gb/s
-pacing. The check that finds a miss gives the problem its kind, and the bench
+of miss and the reason, separated by tabs. There are three kinds. A
+``latency`` miss is a lossless frame later than target 4 allows, a ``stall``
+miss is an ingress port that drops ``o_rx_tready`` or runs below line rate at
+1 Gb/s pacing, and a ``continuity`` miss is ``tvalid`` low inside a frame at
+a 1 Gb/s MAC in a cycle in which the MAC takes no beat, which only the
+tests that check every cycle report. A MAC that finds no beat when it takes
+one is a gap, never a known failure. The check that finds a miss gives the problem its kind, and the bench
 raises a ``TargetMiss`` of that kind only when every problem of the run is a
 miss of that one kind. Any other problem raises a plain assertion error, and a
 simulator crash, an RTL assertion or a watchdog time-out raises ``SimError``

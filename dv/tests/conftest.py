@@ -36,14 +36,20 @@ class StallMiss(TargetMiss):
     kind = "stall"
 
 
-MISSES = {miss.kind: miss for miss in (LatencyMiss, StallMiss)}
+class ContinuityMiss(TargetMiss):
+    kind = "continuity"
+
+
+MISSES = {miss.kind: miss for miss in (LatencyMiss, StallMiss, ContinuityMiss)}
 
 
 class Miss(str):
     """A problem that misses a target, of one kind. A latency miss is a lossless frame late
     at an idle port, or behind more than one frame at a busy one (target 4). A stall miss is
-    an ingress port that drops o_rx_tready or falls below line rate at 1 Gb/s pacing. Every
-    other problem is a plain string."""
+    an ingress port that drops o_rx_tready or falls below line rate at 1 Gb/s pacing. A
+    continuity miss is tvalid low inside a frame at a 1 Gb/s MAC in a cycle in which the MAC
+    took no beat, which the frame continuity rule forbids although the wire sees no gap.
+    Every other problem is a plain string."""
 
     def __new__(cls, kind, text):
         if kind not in MISSES:

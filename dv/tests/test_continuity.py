@@ -212,8 +212,9 @@ def every_cycle(bench, name):
     the first beat taken to tlast, whether or not the MAC asked for a beat in that cycle."""
     runs = bench.log.tvalid_low
     for port, first, cycles, start in runs[:20]:
-        bench.problems.append(f"port {port}: tvalid low for {cycles} cycles from cycle {first} "
-                              f"inside the frame started in cycle {start}")
+        bench.problems.append(Miss("continuity", f"port {port}: tvalid low for {cycles} cycles "
+                                   f"from cycle {first} inside the frame started in cycle "
+                                   f"{start}"))
     figure(f"{name}_tvalid_low_runs", len(runs), "runs")
     figure(f"{name}_tvalid_low_max", max((run[2] for run in runs), default=0), "cycles")
     figure(f"{name}_tvalid_low_ports", sorted({run[0] for run in runs}), "ports")

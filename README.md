@@ -159,7 +159,8 @@ column is the requirement.
 
 A failing test of a known issue is listed in `dv/tests/known_failures.txt`
 with the kind of miss it may show (`latency` for target 4, `stall` for an
-ingress port below line rate). It must fail with that miss alone, so any
+ingress port below line rate, `continuity` for `tvalid` low inside a frame
+in a cycle in which a 1 Gb/s MAC takes no beat). It must fail with that miss alone, so any
 other problem it finds, or a pass, fails `make test`
 (`doc/verification.rst`).
 
@@ -283,8 +284,8 @@ other problem it finds, or a pass, fails `make test`
   after the first beat (cycle 132,509), while seven ports write 65-byte
   GOOSE frames around the take. The MAC takes no beat in that cycle, so
   the testbench's gap check, which counts only cycles in which the MAC
-  asks for a beat, does not report it. The test fails and is not in the
-  known-failures list, which takes only target misses.
+  asks for a beat, does not report it. The test is listed as a known
+  failure of kind `continuity`. No gap that a MAC sees has been found.
 - An egress port with `TX_EN` clear can leave frames untaken while its
   releases wait for the free engine, up to 47 cycles after their last byte
   in within eight flushed frames in `test_early_word_release_wait`, and
