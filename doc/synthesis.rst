@@ -162,7 +162,7 @@ Results
 -------
 
 The figures below come from one ``make synth`` run on the full design as
-listed in ``rtl/kf_tm.f``, at commit 38ef59c, whose RTL is that of this
+listed in ``rtl/kf_tm.f``, at commit f3fd77a, whose RTL is that of this
 tree.
 
 .. list-table::
@@ -172,14 +172,14 @@ tree.
      - Synthesis netlist
      - After floorplan
    * - instances (cells and macros)
-     - 630,008
-     - 595,189
+     - 631,848
+     - 597,183
    * - SRAM macros
      - 70
      - 70
    * - area
-     - 28.24 mm\ :sup:`2`
-     - 24.92 mm\ :sup:`2`
+     - 28.26 mm\ :sup:`2`
+     - 24.94 mm\ :sup:`2`
    * - of which macros
      - 15.02 mm\ :sup:`2`
      - 15.02 mm\ :sup:`2`
@@ -193,14 +193,14 @@ tree.
      - -0.942 ns (slow)
      - -0.942 ns (slow)
    * - worst reset path, slow corner (left out of the figures above)
-     - +3.038 ns
-     - +3.099 ns
+     - +2.915 ns
+     - +2.977 ns
 
 Setup is met at both corners on both netlists. The worst path at the slow
 corner runs from a ``1P_2048x64`` macro of a cell buffer bank into its
 capture flop (``g_out_reg.row_rdata_r``), the 9 ns clock to data of the
 macro plus the wire. No path of the word arbiter comes closer. The run took
-33 minutes beside two layout runs.
+about 40 minutes beside two layout runs and a CI run.
 
 The worst hold endpoints at both corners are address, data and enable pins
 of the SRAM macros of the cell buffer banks, driven straight from flops with
