@@ -119,8 +119,9 @@ Results
 -------
 
 The figures come from ``make gate JOBS=2`` on the netlist of the full-size
-``make synth`` run given in the synthesis note (commit 38ef59c), with the
-units kept as separate modules, on a machine shared with two layout runs.
+``make synth`` run given in the synthesis note (commit f3fd77a), with the
+units kept as separate modules, on a machine shared with two layout runs
+and a CI run.
 
 .. list-table::
    :header-rows: 1
@@ -131,29 +132,29 @@ units kept as separate modules, on a machine shared with two layout runs.
      - Peak memory
    * - Icarus compile
      - compiled
-     - 94 s
+     - 62 s
      - 7.1 GB
    * - Reset from X
      - pass, control outputs known from the first reset cycle on,
        ``o_rx_tready`` high on every port from cycle 258 after reset, 758
        cycles checked
-     - 121 s
+     - 129 s
      - 2.5 GB
    * - Yosys cell expansion
      - no kit cell left, no undriven net
-     - 236 s
+     - 226 s
      - 6.9 GB
    * - Verilator
      - C++ written
-     - 621 s
+     - 663 s
      - 9.1 GB
    * - C++ compile, ``-O0``, 2 jobs
      - built
-     - 177 s
+     - 128 s
      - 0.7 GB per compiler
    * - ``test_unicast_full_rate``
-     - pass, ended at cycle 4,155
-     - 32 s for the three tests
+     - pass, ended at cycle 4,156
+     - 19 s for the three tests
      - under 0.1 GB
    * - ``test_forward_mask``
      - pass, ended at cycle 3,362
@@ -164,7 +165,7 @@ units kept as separate modules, on a machine shared with two layout runs.
      -
      -
 
-The whole target took about 22 minutes.
+The whole target took about 21 minutes.
 
 Both checks were also run, on the netlist of an earlier ``make synth`` run,
 on a copy with two faults added at the top level: ``o_irq`` ORed with a flop
