@@ -87,7 +87,7 @@ scapy, pytest and pytest-xdist into a virtual environment under `build/venv`
 (`make venv`, which the Python targets make on their own) and then runs
 `make lint elab test mutants formal coverage`. On eight cores with an empty
 HOME on a clean clone, beside two layout runs, a synthesis run and a
-gate-level run, the whole of it took 39 minutes.
+gate-level run, the whole of it took 47 minutes.
 
 | Target | What it runs |
 |---|---|
@@ -146,7 +146,7 @@ column is the requirement.
 | No cycle with `tvalid` low inside a frame at a 1 Gb/s MAC, counted in every cycle and not only at the MAC's takes, for a frame to idle port 0 whose edit strips a VLAN and an HSR tag while nine busy ports take, 114 rounds per run over their pick period, best-effort and lossless backlogs, `line` and `mac` ingress pacing | none | not met. None in the 342 rounds of `test_strip_start_every_cycle`, at most 0.68 words a cycle asked in any 64 cycles. The same check in the 18 runs of `test_strip_start_nine_busy` finds one cycle low in `both-best-mac-held`, 12 cycles after the first beat, in which the MAC took no beat (Known issues) | `make test` (`test_continuity.py::test_strip_start_every_cycle`, `test_strip_start_nine_busy`) |
 | 60-byte GOOSE frame stripped of both tags at idle 1 Gb/s port 5 right after it flushed eight frames with `TX_EN` clear while seven full-rate ports ended 1,518-byte frames, 50 rounds | no gap, every frame sent or flushed once, `FREE_CELLS` 2,048 after | no gap in every-cycle checks, 21 cycles at most to the idle port, 7 to 67 cells of sent frames still unreturned when the GOOSE frame was queued, `FREE_CELLS` 2,048 | `make test` (`test_continuity.py::test_early_word_release_wait`) |
 | Lossless frame to a busy port that becomes eligible around the port's next pick, swept over the end of the frame in progress | one maximum-size frame: 1,038 cycles at 1 Gb/s, 424 at full AXI rate | 1,019 to 1,024 cycles at 1 Gb/s, 406 to 407 at full AXI rate. With the lossless frame's MAC at byte (`mac`) pacing: 1,021 to 1,024 and 406 to 407 | `make test` (`test_busy_port_pick_ahead`, `test_pick.py`) |
-| RTL line and branch coverage, top-level tests | 90% | 99.3% of lines, 99.3% of branches, 34 of 34 cover points of the test plan reached | `make coverage` |
+| RTL line and branch coverage, top-level tests | 90% | 99.4% of lines, 99.3% of branches, 34 of 34 cover points of the test plan reached | `make coverage` |
 | Proofs at reduced sizes | pass | 12 of 12 tasks: scheduler wait bound and free list unbounded, buffer cells and counts bounded at depth 13 to 19, duplicate discard exactly-once bounded at depth 20 | `make formal` |
 | Murphi models of the duplicate discard | no error | 642,072 and 9,837,841 states, no error | `make model` |
 | Layout of every unit on IHP SG13G2, routed, both corners, after extraction | every net routed, no router DRC violation, no negative setup or hold slack | not met. With the current SDC `kf_regs`, `kf_stats`, `kf_queue_mgr`, `kf_sched`, `kf_admit` (five ports) and `kf_ddt` (eight stash entries) pass on their final RTL, 0 DRC and 0 unrouted nets, worst setup +0.308 ns slow, worst hold +0.100 ns slow and +0.036 ns fast, worst input hold +0.100 ns slow and +0.136 ns fast. Both ingress and both egress ports passed on the RTL before the lossless write promotion and the early word 1 read, and `kf_eof_pipe` missed hold at the fast corner by less than 1 ps on one endpoint on the RTL before the lossless wait flag. `kf_buf_mgr` (five ports) has not got through global route in two runs (`doc/layout.rst`) | `make pnr` |
