@@ -614,15 +614,17 @@ report after five extra iterations listed 5,000 horizontal and 5,000
 vertical overflowing gcells (the report's limit) with 38,669 overflows
 among them, many with no horizontal capacity at all, around the macros and
 in the logic between them, and 31,435 after fifteen. After thirty extra
-iterations it started a second round of thirty.
+iterations it started a second round of thirty, whose reports listed 34,178
+to 26,482 overflows after five to twenty of them, three hours into the
+run.
 
 A vertical macro halo of 100 um (``MACRO_PLACE_HALO`` 40 100 in
 ``syn/config.mk``) gives 200 um channels free of cells between the rows.
 The second run, from a clone at commit ed25c64 with the same RTL of the
 unit, had -0.04 ns of setup after clock tree synthesis, and its congestion
-report after five extra iterations listed 48,479 overflows, now mostly in
-the logic beside and above the macro blocks, so the wider channels did not
-help. Neither run had ended when this note was written. The unit's wiring
+reports after five to twenty-five extra iterations listed 48,479, 25,769,
+39,563, 67,820 and 20,542 overflows, now mostly in the logic beside and
+above the macro blocks, so the wider channels did not help. Neither run had ended when this note was written. The unit's wiring
 runs between the macros and about 68,000 instances packed near them at the
 platform's placement density of 0.65, which no run has lowered.
 
