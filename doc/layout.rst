@@ -615,7 +615,7 @@ vertical overflowing gcells (the report's limit) with 38,669 overflows
 among them, many with no horizontal capacity at all, around the macros and
 in the logic between them, and 31,435 after fifteen. After thirty extra
 iterations it started a second round of thirty, whose reports listed 34,178
-to 26,482 overflows after five to twenty of them, three hours into the
+to 26,482 overflows after five to twenty of them, nearly three hours into the
 run.
 
 A vertical macro halo of 100 um (``MACRO_PLACE_HALO`` 40 100 in
