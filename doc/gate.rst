@@ -179,7 +179,7 @@ Floorplan netlist
 The floorplan step of the flow repairs timing by removing buffers, sizing and
 swapping cells, and it adds tie cells, so its netlist differs from the
 synthesis netlist. We wrote it from ``2_1_floorplan.odb`` of the same run with
-OpenROAD's ``write_verilog`` (595,189 instances, 70 SRAM macros, one flat
+OpenROAD's ``write_verilog`` (597,183 instances, 70 SRAM macros, one flat
 module) and ran ``make gate`` on it:
 
 .. code-block:: shell
@@ -200,19 +200,19 @@ module) and ran ``make gate`` on it:
      - Peak memory
    * - Icarus compile and reset from X
      - pass, same figures as the synthesis netlist
-     - 39 s and 93 s
+     - 37 s and 83 s
      - 5.7 GB and 2.1 GB
    * - Yosys cell expansion
      - no kit cell left, no undriven net
-     - 186 s
+     - 177 s
      - 6.9 GB
    * - Verilator and C++ compile
      - built
-     - 369 s and 133 s
+     - 407 s and 152 s
      - 6.8 GB and 0.6 GB per compiler
    * - the three tests
      - 3 of 3 pass, ending at the same cycles as on the synthesis netlist
-     - 15 s for the three
+     - 49 s for the three
      - under 0.1 GB
 
 ``make gate`` has no target for this netlist of its own, because

@@ -152,7 +152,7 @@ column is the requirement.
 | Layout of every unit on IHP SG13G2, routed, both corners, after extraction | every net routed, no router DRC violation, no negative setup or hold slack | not met. With the current SDC `kf_regs`, `kf_stats`, `kf_queue_mgr`, `kf_sched`, `kf_admit` (five ports) and `kf_ddt` (eight stash entries) pass on their final RTL, 0 DRC and 0 unrouted nets, worst setup +0.308 ns slow, worst hold +0.100 ns slow and +0.036 ns fast, worst input hold +0.100 ns slow and +0.136 ns fast. Both ingress and both egress ports passed on the RTL before the lossless write promotion and the early word 1 read, and `kf_eof_pipe` missed hold at the fast corner by less than 1 ps on one endpoint on the RTL before the lossless wait flag. `kf_buf_mgr` (five ports) has not got through global route in two runs (`doc/layout.rst`) | `make pnr` |
 | All 30 mutants | killed, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent with eqy (m03), 2 waived (m25, m35). m13 left the table with its line, and m37 was drawn in its place | `make mutants` |
 | Synthesized netlist from X in Icarus, idle inputs | every control output known after reset | known from the first cycle after reset through the table clear and 500 cycles past it | `make gate` |
-| Top-level tests on the synthesized netlist | one test passes | 3 of 3 passed (`test_unicast_full_rate`, `test_forward_mask`, `test_copies_same_cycle[prp]`), on the synthesis netlist and on the netlist after the floorplan step, both of the `make synth` run at commit 38ef59c | `make gate` |
+| Top-level tests on the synthesized netlist | one test passes | 3 of 3 passed (`test_unicast_full_rate`, `test_forward_mask`, `test_copies_same_cycle[prp]`), on the synthesis netlist and on the netlist after the floorplan step, both of the `make synth` run at commit f3fd77a | `make gate` |
 | Full-size synthesis on IHP SG13G2, timed after the floorplan step | 80 MHz | at commit f3fd77a: 597,183 instances (631,848 in the synthesis netlist), 70 SRAM macros, 24.94 mm² (macros 15.02 mm²); worst setup slack +3.053 ns slow, +6.509 ns fast, from a cell buffer macro into its capture flop; hold -0.942 ns at SRAM inputs before the clock tree | `make synth` |
 
 ## Known issues
