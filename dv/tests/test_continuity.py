@@ -318,6 +318,20 @@ def check_busy(bench, rounds):
                                   f"backlog left when the lossless frames were in")
 
 
+def x_phases(bench, rounds):
+    """The offsets of the busy ports' nearest first beats from X's first beat, one per
+    round in which X left."""
+    log = bench.log
+    markers = Markers(log)
+    starts = sorted(rx.first for rx in log.rx if rx.port in BUSY and not rx.abort)
+    phases = set()
+    for _, _, lossless in rounds:
+        rx = markers.get(X_PORT, lossless[0][2])
+        if rx:
+            phases.add(min(starts, key=lambda cycle: abs(cycle - rx.first)) - rx.first)
+    return phases
+
+
 def check_aligned(bench, rounds, writers):
     """The busy ports' backlog frames that start together have their first cells in one
     bank, so their word 0 reads meet in that bank, and so do the writers' frames that
@@ -424,15 +438,7 @@ def test_strip_start_nine_busy(bench, strip, backlog_kind, pacing, flood):
 
     # X's first beat against the nearest first beat of a busy port, to show the sweep
     # covers the busy ports' takes
-    log = bench.log
-    markers = Markers(log)
-    starts = sorted(rx.first for rx in log.rx if rx.port in BUSY and not rx.abort)
-    phases = set()
-    for _, _, lossless in rounds:
-        rx = markers.get(X_PORT, lossless[0][2])
-        if rx:
-            nearest = min(starts, key=lambda cycle: abs(cycle - rx.first))
-            phases.add(nearest - rx.first)
+    phases = x_phases(bench, rounds)
     low, high = min(phases, default=0), max(phases, default=0)
     figure(f"{name}_busy_start_minus_x_start", f"{low}..{high}", "cycles")
     figure(f"{name}_busy_start_minus_x_start_missing",
@@ -481,14 +487,7 @@ def test_strip_start_every_cycle(bench, backlog_kind, pacing):
     check_x_length(bench, rounds, "both")
 
     # Phases of X's first beat against the busy ports' nearest first beat
-    log = bench.log
-    markers = Markers(log)
-    starts = sorted(rx.first for rx in log.rx if rx.port in BUSY and not rx.abort)
-    phases = set()
-    for _, _, lossless in rounds:
-        rx = markers.get(X_PORT, lossless[0][2])
-        if rx:
-            phases.add(min(starts, key=lambda cycle: abs(cycle - rx.first)) - rx.first)
+    phases = x_phases(bench, rounds)
     missing = sorted(set(EVERY_CYCLE_PHASES) - phases)
     figure(f"{name}_busy_start_minus_x_start",
            f"{min(phases, default=0)}..{max(phases, default=0)}", "cycles")
