@@ -260,6 +260,21 @@ Test plan
        frame, and a 60-byte stripped GOOSE frame taken right after its
        port flushed eight frames while the free engine is behind. Each
        finds from the logged beats and counters that it reached its case
+   * - ``test_flush.py``
+     - egress ports that flush their queues with ``TX_EN`` clear. Ports 1
+       to 8 hold ten 1,518-byte frames each behind pause and flush them
+       together while interlink 9 sends forty 60-, 64- or 100-byte frames to
+       port 0 at the full AXI rate, with every egress MAC at 1 Gb/s and
+       ``tvalid`` checked in every cycle of every frame. Ports 0 to 8 flush
+       eight long frames each together, and 40 to 315 cycles later port 0
+       has its best-effort priorities paused again and ``TX_EN`` set, and
+       takes a GOOSE frame that ends 0 to 3 cycles after the write, which
+       must leave the idle port within 40 cycles. The specification gives
+       no time for a flush, so a frame of port 0 still queued when it sends
+       again may be sent or flushed. Each such frame must leave at most
+       once and in order, and the port's transmit counters must add up to
+       what left. Both cases set every guaranteed pool to 230 cells and the
+       shared pool to 200, so nothing is dropped
    * - ``test_cell_boundary.py``
      - a pausing GOOSE frame that fills one cell exactly and ends with a
        ``tkeep`` 0 beat or is cut by a start bit, with its pair one cell

@@ -139,7 +139,7 @@ column is the requirement.
 | Ten 65-byte lossless frames ending in one cycle in one bank, two of them copies of one redundant GOOSE frame | 40 cycles | 33 cycles without frames ahead, in PRP and in HSR, with `line` and with byte-paced (`mac`) ingress. With a best-effort frame ahead on every port: 30 to 31 cycles after reset and 38 over a sweep of the pick period with `line` pacing, 28 and 38 with `mac`. In every set, frames to busy ports are taken by the first pick window more than 31 cycles after their last byte in | `make test` (`test_idle_port_pick_collision_twin`, `test_lossless_after_best_effort`, `test_lossless_after_best_effort_sweep`) |
 | Lossless frame to a busy 1 Gb/s port while eight idle full-rate ports read 1,518-byte lossless frames | one maximum-size frame: 1,038 cycles | 841 cycles | `make test` (`test_busy_port_lossless_reads`) |
 | Lossless frame to a busy port behind a best-effort frame that the port took in its pick window while nine full-rate ports read queued lossless frames, at a 1 Gb/s MAC and at a full-rate MAC | one maximum-size frame: 1,038 cycles | 348 cycles at 1 Gb/s, 310 at the full rate | `make test` (`test_starved_best_effort_line`, `test_starved_best_effort_full`) |
-| No gap inside a frame at a 1 Gb/s MAC (`tready` high, `tvalid` low) | none | none in the 514 top-level tests, each of which checks every 1 Gb/s egress MAC, among them `test_start_reads.py`, which aims nine word 0 reads of idle ports at the word 1 read of a frame on the wire | `make test` |
+| No gap inside a frame at a 1 Gb/s MAC (`tready` high, `tvalid` low) | none | not met. Port 0 has gaps of up to 281 cycles in the three runs of `test_flush.py::test_send_beside_flush`, while eight ports flush long frames together (Known issues). None in the other 514 top-level tests, each of which checks every 1 Gb/s egress MAC, among them `test_start_reads.py`, which aims nine word 0 reads of idle ports at the word 1 read of a frame on the wire | `make test` |
 | No gap inside a frame at a 1 Gb/s MAC while the reads of the other ports turn urgent, every egress MAC at 1 Gb/s, load counted from the beats logged at the ports | none | none in 204,413 frames over the 34 runs of `test_continuity.py`, at most 1.92 words a cycle asked in any 64 cycles. Idle port 0 strips 4, 6 or 10 bytes of a frame that ends at every offset of the pick period of nine busy ports in step, with `line` and `mac` ingress pacing, alone or with lossless writes at the full stream rate from other ports around its take, among them the two runs that showed a gap before the early word 1 read (a 64- or 65-byte frame stripped of both tags while seven ports wrote 65-byte GOOSE frames whose first cells share a bank) | `make test` (`test_continuity.py`) |
 | Lossless frames to idle 1 Gb/s ports right behind full-rate writes: ten 64- to 128-byte GOOSE frames end in one cycle behind whole-word best-effort or SV frames on all ten ingress ports, two or three idle egress ports a round, 40 rounds per run, first cells in one bank or split | 40 cycles while the ports ask for at most two words a cycle over any 64 cycles | 36 cycles at most with best-effort frames ahead and all first cells in one bank, 35 with them split, 35 and 39 with SV frames ahead in one bank and split, at most 1.80 words a cycle asked in any 64 cycles, no gap at a 1 Gb/s MAC | `make test` (`test_continuity.py::test_full_rate_writes`) |
 | Lossless frame V of interlink 9 to idle port 7 granted its first cell last: ten untagged GOOSE frames end in one cycle behind full-rate writes on all ten ingress ports, seven busy 1 Gb/s ports taking SV frames just before, V's word 0 in the bank of their first reads, 57 rounds over their pick period, V started with the others or one or two cycles after them | 40 cycles while the ports ask for at most two words a cycle over any 64 cycles | 29 to 36 cycles in the 82 rounds that reach the case, 40 at most over all 171, at most 1.87 words a cycle asked in any 64 cycles, no gap | `make test` (`test_continuity.py::test_full_rate_writes_last_grant`) |
@@ -293,6 +293,21 @@ other problem it finds, or a pass, fails `make test`
   The specification gives no bound on how long a flush takes, so which of
   them is flushed is not fixed at the ports
   (`test_continuity.py::test_early_word_release_wait` accepts either).
+- A flush of many frames at once holds back the egress port that sends
+  beside it and the port that sends again after it. In
+  `test_flush.py::test_send_beside_flush` ports 1 to 8 flush eighty
+  1,518-byte frames together while port 0 sends forty 60-, 64- or
+  100-byte frames from interlink 9 at 1 Gb/s. From port 0's 14th frame on,
+  `tvalid` falls inside frames for up to 283 cycles, 992 to 1,455 cycles in
+  all per run, and the MAC underruns. A gap that the MAC sees is never a
+  known failure, so this test fails `make test`. In
+  `test_flush.py::test_enable_after_flush` port 0 sets `TX_EN` again 40 to
+  315 cycles after ports 0 to 8 began flushing 72 long frames together, and
+  a GOOSE frame that ends 0 to 3 cycles after the write leaves the idle port
+  50 to 338 cycles after its last byte in, in 11 of 12 rounds, against the
+  40 of target 4 (known failure of kind `latency`). Like
+  `test_early_word_release_wait`, it accepts either outcome for a frame of
+  port 0 still queued when the port sends again.
 - The load of the `test_load_span.py` tests is counted from the beats logged
   at the ports, and an egress frame with a gap inside counts at its worst, so
   the true load is at most the figure given.
