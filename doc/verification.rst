@@ -269,12 +269,17 @@ Test plan
        eight long frames each together, and 40 to 315 cycles later port 0
        has its best-effort priorities paused again and ``TX_EN`` set, and
        takes a GOOSE frame that ends 0 to 3 cycles after the write, which
-       must leave the idle port within 40 cycles. The specification gives
-       no time for a flush, so a frame of port 0 still queued when it sends
-       again may be sent or flushed. Each such frame must leave at most
-       once and in order, and the port's transmit counters must add up to
-       what left. Both cases set every guaranteed pool to 230 cells and the
-       shared pool to 200, so nothing is dropped
+       must leave the idle port within 40 cycles. Random rounds on three
+       seeds do the same under multicast bursts from four ports at the full
+       AXI rate, with two to five edge ports paused and disabled while the
+       bursts run, flushing together and one of them sending again 20 to
+       320 cycles later. The specification gives no time for a flush, so a
+       frame still queued when its port sends again may be sent or flushed.
+       Each such frame must leave at most once, in order and never while
+       ``TX_EN`` was clear at its arrival, and the port's transmit counters
+       must add up to what left. Every other frame and counter is checked
+       against the model. All cases set every guaranteed pool to 230 cells
+       and the shared pool to 200, so nothing is dropped
    * - ``test_cell_boundary.py``
      - a pausing GOOSE frame that fills one cell exactly and ends with a
        ``tkeep`` 0 beat or is cut by a start bit, with its pair one cell

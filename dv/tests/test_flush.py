@@ -1,6 +1,7 @@
 # Egress ports that flush their queues with TX_EN clear, beside a port that sends and at a
 # port that sends again
 
+import random
 from collections import Counter, defaultdict
 
 import pytest
@@ -9,6 +10,7 @@ import frames
 import kf_regmap as rm
 from conftest import Miss
 from test_continuity import every_cycle, offered_load
+from test_load_span import offered_load as full_rate_load
 from test_targets import CTRL, LATENCY_LIMIT, figure, goose_like
 
 # Pools large enough that nothing is dropped: 8 x 230 + 200 cells, within the 2,048
@@ -31,23 +33,14 @@ def pause_fall(log, port, after, mask=0):
                  if which == port and cycle > after and state == mask), None)
 
 
-def counter_reads(bench, port, names):
-    """Unchecked reads of a port's counters, to be checked against what was seen. Returns
-    the APB positions by counter name."""
-    positions = {}
-    for name in names:
-        positions[name] = len(bench.apb)
-        bench.rd(rm.stat_reg(port, name), check=False)
-    return positions
-
-
 class OpenFlush:
-    """Frames kept for a port whose flush the specification leaves open. A flush takes as
-    long as the port needs, so a frame still queued when the pause of its class rises again
-    and TX_EN is set is sent later, and a frame queued behind the port's backlog when TX_EN
-    is cleared is flushed. Each such frame leaves at most once, in the order of its source
-    and class, and TX_FRAMES, TX_BYTES and TX_FLUSH count exactly what left and what did
-    not."""
+    """Frames kept for ports whose TX_EN is cleared and set again. The specification gives
+    no time for a flush, so a frame still queued when its port sends again can be sent, and
+    one queued behind the port's backlog when TX_EN is cleared can be flushed. A frame that
+    arrived before the write that set TX_EN again may therefore leave or not, and one that
+    arrived after the write that cleared it must not leave before that. Every frame leaves
+    at most once and in the order of its source and class, and TX_FRAMES, TX_BYTES and
+    TX_FLUSH count exactly what left and what did not."""
 
     TRANSMIT = ("TX_FRAMES", "TX_BYTES", "TX_FLUSH")
 
@@ -55,16 +48,19 @@ class OpenFlush:
         self.bench = bench
         self.ports = tuple(ports)
         self.frames = defaultdict(list)
-        self.streams = {}
+        self.windows = {}
         self.reads = {}
 
-    def add(self, port, data, stream):
-        """A frame kept for port, with its (source, class)."""
-        self.frames[port].append(data)
-        self.streams[data] = stream
+    def add(self, port, source, index, data, cls, key):
+        """Frame index of source, kept for port in class cls, during the window named key."""
+        self.frames[port].append((source, index, data, cls, key))
+
+    def window(self, port, key, clear, enable):
+        """APB positions of the writes that clear and set TX_EN of port in window key."""
+        self.windows[(port, key)] = (clear, enable)
 
     def read_counters(self):
-        """Every counter of every port, those above of the open ports unchecked."""
+        """Every counter of every port, the transmit counters of the open ports unchecked."""
         bench = self.bench
         for port in range(rm.NUM_PORTS):
             for name in rm.PORT_COUNTERS:
@@ -76,49 +72,71 @@ class OpenFlush:
         bench.read_counters(ports=())
 
     def check(self, name):
-        """Take the open frames out of the model compare and check them and the transmit
-        counters of their ports."""
+        """Check the frames of the open ports and their transmit counters, and take the
+        frames that may have been flushed out of the model compare."""
         bench = self.bench
         log = bench.log
         model = bench.model
-        seen = bench.egress()
+        out = defaultdict(list)
+        for rx in (rx for rx in log.rx if not rx.abort):
+            out[rx.port].append(rx)
+        open_sets = {}
         left = 0
         for port in self.ports:
-            open_frames = set(self.frames[port])
-            got = [data for data in seen.get(port, []) if data in open_frames]
-            left += len(got)
-            repeated = [data for data, count in Counter(got).items() if count > 1]
+            open_data = set()
+            early = set()
+            for source, index, data, _, key in self.frames[port]:
+                clear, enable = (log.apb[position].cycle for position in self.windows[(port, key)])
+                arrival = log.completed(source, index)
+                if arrival is not None and arrival.last < enable:
+                    open_data.add(data)
+                    if arrival.last > clear:
+                        early.add((data, enable))
+            seen = [rx for rx in out[port] if rx.data in open_data]
+            left += len(seen)
+            for data, enable in early:
+                if any(rx.data == data and rx.first <= enable for rx in seen):
+                    bench.problems.append(f"port {port}: a frame that arrived with TX_EN clear "
+                                          f"left before the write that set it")
+            repeated = [data for data, count in Counter(rx.data for rx in seen).items()
+                        if count > 1]
             if repeated:
-                bench.problems.append(f"port {port}: {len(repeated)} flushed frames sent twice")
-            order = [data for data in self.frames[port] if data in set(got)]
-            streams = defaultdict(list)
-            for data in got:
-                streams[self.streams[data]].append(data)
-            for data in order:
-                if streams[self.streams[data]].pop(0) != data:
-                    bench.problems.append(f"port {port}: frames left after the flush out of "
-                                          f"order")
-                    break
-            sent = [data for data in seen.get(port, []) if data not in open_frames]
+                bench.problems.append(f"port {port}: {len(repeated)} frames left twice")
+
+            # Per source and class the frames that left keep their order
+            known = {data: (source, cls) for source, _, data, cls, _ in self.frames[port]}
+            planned = defaultdict(list)
+            for source, _, data, cls, _ in self.frames[port]:
+                planned[(source, cls)].append(data)
+            found = defaultdict(list)
+            for rx in out[port]:
+                if rx.data in known:
+                    found[known[rx.data]].append(rx.data)
+            for stream, datas in found.items():
+                position = iter(planned[stream])
+                if not all(data in position for data in datas):
+                    bench.problems.append(f"port {port}: frames of source {stream[0]} class "
+                                          f"{stream[1]} left out of order")
+
             reads = {counter: log.apb[self.reads[(port, counter)]].data
                      for counter in self.TRANSMIT}
-            want = {"TX_FRAMES": len(sent) + len(got),
-                    "TX_BYTES": sum(map(len, sent)) + sum(map(len, got)),
-                    "TX_FLUSH": model.counters[port]["TX_FLUSH"]
-                    + model.counters[port]["TX_FRAMES"] - len(sent) - len(got)}
+            kept = model.counters[port]["TX_FLUSH"] + model.counters[port]["TX_FRAMES"]
+            want = {"TX_FRAMES": len(out[port]),
+                    "TX_BYTES": sum(len(rx.data) for rx in out[port]),
+                    "TX_FLUSH": kept - len(out[port])}
             for counter, value in want.items():
                 if reads[counter] != value:
                     bench.problems.append(f"port {port}: {counter} {reads[counter]}, "
                                           f"{value} from the frames seen")
-        figure(f"{name}_flush_open_sent", left, "frames")
+            open_sets[port] = open_data
+        figure(f"{name}_open_frames_sent", left, "frames")
+
         egress = bench.egress
-        open_sets = {port: set(self.frames[port]) for port in self.ports}
         bench.egress = lambda: {port: [data for data in found if data not in
                                        open_sets.get(port, ())]
                                 for port, found in egress().items()}
-        model_sent = model.sent
         for port in self.ports:
-            model_sent[port] = [record for record in model_sent[port]
+            model.sent[port] = [record for record in model.sent[port]
                                 if record.data not in open_sets[port]]
 
 
@@ -196,66 +214,100 @@ def test_send_beside_flush(bench, size):
 ENABLE_FEEDERS = {port: port + 1 for port in range(9)}
 ENABLE_FRAMES = 8
 ENABLE_PRIOS = 4
-ENABLE_SOURCE = 9
 ENABLE_T = range(40, 316, 25)
+GOOSE_SOURCE = 9
 GOOSE_SIZE = 64
-GOOSE_BEATS = GOOSE_SIZE // 4
-# Cycles from the GOOSE frame's command to its last beat, from the pause command to the
-# pready of the write that follows it, and from the pause change to that pready
-GOOSE_TO_LAST = GOOSE_BEATS + 1
+# Cycles from the GOOSE frame's command to its last beat at the full AXI rate, from a pause
+# command to the pready of the write that follows it, and from the pause change to that
+# pready
+GOOSE_TO_LAST = GOOSE_SIZE // 4 + 1
 PAUSE_TO_READY = 3
 REPAUSE_TO_READY = 2
 
 
-def enable_round(bench, number, delay, lag, open_flush):
-    """One round: flood, flush, and the GOOSE frame against the write that sets TX_EN.
-    Returns the GOOSE frame's (index, data) and the APB positions of the flush and of the
-    write."""
-    flushing = tuple(ENABLE_FEEDERS)
-    bench.pause_together([(port, BEST_EFFORT_PAUSE) for port in flushing])
-    for port in flushing if number == 0 else (0,):
-        bench.port_cfg(port, rm.PORT_CTRL, DISABLED)
-    for index in range(ENABLE_FRAMES):
-        for port, feeder in ENABLE_FEEDERS.items():
-            data = frames.plain(LONG_SIZE, feeder, number * ENABLE_FRAMES + index, tag=0xF10,
-                                vlan=(index % ENABLE_PRIOS, 10))
-            bench.tx(feeder, data, 1 << port)
-            if port == 0:
-                open_flush.add(0, data, (feeder, index % ENABLE_PRIOS))
-    bench.sync()
-    flush = bench.pause_together([(port, 0) for port in flushing])
-
-    # The GOOSE frame goes first, so that its last beat lands lag cycles after pready
+def enable_with_goose(bench, port, delay, lag, number, tag):
+    """delay cycles on, pause the best-effort priorities of port, set its TX_EN two cycles
+    later and end a GOOSE frame from interlink 9 to it lag cycles after the write's pready.
+    The GOOSE frame is queued first, so that its last beat lands there. Returns the GOOSE
+    frame as (index, data, write)."""
     lead = GOOSE_TO_LAST - lag - PAUSE_TO_READY
     bench.wait(delay - lead)
-    goose = goose_like(GOOSE_SIZE, ENABLE_SOURCE, number, 0xF18)
-    index = len(bench.stim.frames[ENABLE_SOURCE])
-    bench.tx(ENABLE_SOURCE, goose, 1 << 0)
+    data = goose_like(GOOSE_SIZE, GOOSE_SOURCE, number, tag)
+    index = len(bench.stim.frames[GOOSE_SOURCE])
+    bench.tx(GOOSE_SOURCE, data, 1 << port)
     bench.wait(lead)
-    bench.stim.pause(0, BEST_EFFORT_PAUSE)
-    bench.at_log(lambda log: (pause_fall(log, 0, log.apb[flush].cycle, BEST_EFFORT_PAUSE), -1),
-                 lambda model: model.pause(0, BEST_EFFORT_PAUSE))
-    bench.port_cfg(0, rm.PORT_CTRL, CTRL)
+    bench.stim.pause(port, BEST_EFFORT_PAUSE)
+    bench.port_cfg(port, rm.PORT_CTRL, CTRL)
     write = len(bench.apb) - 1
-    bench.sync()
-    bench.drain(200)
+    bench.at_log(lambda log: (log.apb[write].cycle - REPAUSE_TO_READY, -1),
+                 lambda model: model.pause(port, BEST_EFFORT_PAUSE))
+    return index, data, write
 
-    # What port 0 did not flush leaves once its pause falls
-    bench.pause(0, 0)
-    bench.sync()
-    bench.drain(200)
-    return index, goose, flush, write
+
+def check_enable(bench, port, goose, lag, label):
+    """The GOOSE frame of enable_with_goose against its plan and target 4. Returns its
+    latency, None when it was not measured."""
+    log = bench.log
+    index, data, write = goose
+    ready = log.apb[write].cycle
+    arrival = log.completed(GOOSE_SOURCE, index)
+    rise = [cycle for cycle, which, mask in log.pause_state
+            if which == port and mask == BEST_EFFORT_PAUSE and cycle <= ready]
+    out = [rx for rx in log.rx if rx.port == port and rx.data == data]
+    if arrival is None or not rise or len(out) != 1:
+        bench.problems.append(f"{label}: GOOSE taken {arrival is not None}, sent {len(out)} "
+                              f"times, pause risen {bool(rise)}")
+        return None
+    if (ready - rise[-1], arrival.last - ready) != (REPAUSE_TO_READY, lag):
+        bench.problems.append(f"{label}: pready {ready - rise[-1]} cycles after the pause, "
+                              f"GOOSE in at pready + {arrival.last - ready}, planned "
+                              f"{REPAUSE_TO_READY} and {lag}")
+    ahead = [rx for rx in log.rx if rx.port == port and not rx.abort and rx is not out[0]
+             and rx.first < out[0].first and rx.last >= arrival.last]
+    if ahead:
+        bench.problems.append(f"{label}: port {port} was not idle when the GOOSE frame was in")
+        return None
+    latency = out[0].first - arrival.last
+    if latency > LATENCY_LIMIT:
+        bench.problems.append(Miss("latency", f"{label}, d {lag}: GOOSE to port {port} in at "
+                                   f"{arrival.last}, TX_EN set by pready at {ready}, out at "
+                                   f"{out[0].first}: {latency} cycles, limit {LATENCY_LIMIT}"))
+    return latency
 
 
 def test_enable_after_flush(bench):
     roomy_pools(bench)
     bench.pace_all("full")
     bench.wait(400)
+    flushing = tuple(ENABLE_FEEDERS)
     open_flush = OpenFlush(bench, (0,))
     rounds = []
     for number, delay in enumerate(ENABLE_T):
         lag = number % 4
-        rounds.append((delay, lag, *enable_round(bench, number, delay, lag, open_flush)))
+        bench.pause_together([(port, BEST_EFFORT_PAUSE) for port in flushing])
+        for port in flushing if number == 0 else (0,):
+            bench.port_cfg(port, rm.PORT_CTRL, DISABLED)
+        clear = len(bench.apb) - 1
+        for count in range(ENABLE_FRAMES):
+            for port, feeder in ENABLE_FEEDERS.items():
+                index = number * ENABLE_FRAMES + count
+                data = frames.plain(LONG_SIZE, feeder, index, tag=0xF10,
+                                    vlan=(count % ENABLE_PRIOS, 10))
+                bench.tx(feeder, data, 1 << port)
+                if port == 0:
+                    open_flush.add(0, feeder, index, data, count % ENABLE_PRIOS, number)
+        bench.sync()
+        flush = bench.pause_together([(port, 0) for port in flushing])
+        goose = enable_with_goose(bench, 0, delay, lag, number, 0xF18)
+        open_flush.window(0, number, clear, goose[2])
+        rounds.append((delay, lag, flush, goose))
+        bench.sync()
+        bench.drain(200)
+
+        # What port 0 did not flush leaves once its pause falls
+        bench.pause(0, 0)
+        bench.sync()
+        bench.drain(200)
     bench.sync()
     bench.drain()
     open_flush.read_counters()
@@ -263,39 +315,109 @@ def test_enable_after_flush(bench):
 
     name = "flush_enable"
     log = bench.log
-    worst = -1
-    taken = []
-    for delay, lag, index, goose, flush, write in rounds:
-        arrival = log.completed(ENABLE_SOURCE, index)
-        ready = log.apb[write].cycle
-        start = log.apb[flush].cycle
-        fall = pause_fall(log, 0, start)
-        rise = pause_fall(log, 0, start, BEST_EFFORT_PAUSE)
-        out = [rx for rx in log.rx if rx.port == 0 and rx.data == goose]
-        if arrival is None or fall is None or rise is None or len(out) != 1:
-            bench.problems.append(f"T {delay}: GOOSE taken {arrival is not None}, sent "
-                                  f"{len(out)} times, pause changes {fall} {rise}")
-            continue
-        if (rise - fall, ready - rise, arrival.last - ready) != (delay, REPAUSE_TO_READY, lag):
-            bench.problems.append(f"T {delay}: re-paused {rise - fall} cycles after the flush, "
-                                  f"pready {ready - rise} after that, GOOSE in at pready + "
-                                  f"{arrival.last - ready}, planned {delay}, "
-                                  f"{REPAUSE_TO_READY} and {lag}")
-        ahead = [rx for rx in log.rx if rx.port == 0 and not rx.abort and start < rx.first
-                 and rx.first < out[0].first]
-        if ahead:
-            bench.problems.append(f"T {delay}: port 0 sent {len(ahead)} frames before the "
-                                  f"GOOSE frame")
-            continue
-        latency = out[0].first - arrival.last
-        taken.append(latency)
-        worst = max(worst, latency)
-        if latency > LATENCY_LIMIT:
-            bench.problems.append(Miss("latency", f"T {delay}, d {lag}: GOOSE in at "
-                                       f"{arrival.last}, TX_EN set by pready at {ready}, "
-                                       f"out at {out[0].first}: {latency} cycles, limit "
-                                       f"{LATENCY_LIMIT}"))
-    figure(f"{name}_latency", taken, "cycles")
-    figure(f"{name}_latency_max", worst, "cycles")
+    latencies = []
+    for delay, lag, flush, goose in rounds:
+        label = f"T {delay}"
+        rise = pause_fall(log, 0, log.apb[flush].cycle, BEST_EFFORT_PAUSE)
+        fall = pause_fall(log, 0, log.apb[flush].cycle)
+        if rise is None or fall is None or rise - fall != delay:
+            bench.problems.append(f"{label}: pause fell at {fall} and rose at {rise}")
+        sent = [rx for rx in log.rx if rx.port == 0 and not rx.abort
+                and log.apb[flush].cycle < rx.first < log.apb[goose[2]].cycle]
+        if sent:
+            bench.problems.append(f"{label}: port 0 sent {len(sent)} frames with TX_EN clear")
+        latencies.append(check_enable(bench, 0, goose, lag, label))
+    figure(f"{name}_latency", latencies, "cycles")
+    figure(f"{name}_latency_max", max((cycles for cycles in latencies if cycles is not None),
+                                      default=-1), "cycles")
     open_flush.check(name)
+    bench.finish()
+
+
+# TX_EN cleared and set at random under multicast traffic. Each round four ports send bursts
+# of best-effort multicast frames at the full AXI rate, and two to five other edge ports
+# have their best-effort priorities paused and TX_EN cleared, so that their copies queue.
+# The pause falls during the bursts or after them, and the ports flush together. T cycles
+# later the first of them sends again with a GOOSE frame as in the test above, while the
+# bursts may still run. Every egress MAC runs at the full AXI rate.
+
+RANDOM_ROUNDS = 24
+RANDOM_SENDERS = 4
+RANDOM_SIZES = (64, 65, 128, 256, 500, 1024, 1518)
+RANDOM_BURST = range(1500, 3001)
+# The flush starts this share of the burst in, and the GOOSE frame's write follows it by T
+RANDOM_FLUSH_AT = (0.7, 1.1)
+RANDOM_T = range(20, 321)
+
+
+def random_round(bench, rng, number, open_flush):
+    """One round. A sender writes its own PORT_CTRL never, because the model applies a
+    PORT_CTRL write that meets an ingress frame of its port only after that frame."""
+    edge = list(range(GOOSE_SOURCE))
+    senders = rng.sample(edge, RANDOM_SENDERS)
+    quiet = [port for port in edge if port not in senders]
+    toggled = rng.sample(quiet, rng.randint(2, len(quiet)))
+    burst = rng.choice(RANDOM_BURST)
+    flush_at = int(burst * rng.uniform(*RANDOM_FLUSH_AT))
+    delay = rng.choice(RANDOM_T)
+    lag = rng.randrange(4)
+
+    bench.pause_together([(port, BEST_EFFORT_PAUSE) for port in toggled])
+    clears = {}
+    for port in toggled:
+        bench.port_cfg(port, rm.PORT_CTRL, DISABLED)
+        clears[port] = len(bench.apb) - 1
+
+    # Bursts of frames to one to three ports, a paused one among them
+    for source in senders:
+        beats = burst
+        while beats > 0:
+            size = rng.choice(RANDOM_SIZES)
+            targets = [port for port in range(rm.NUM_PORTS) if port != source]
+            dests = set(rng.sample(targets, rng.randint(0, 2))) | {rng.choice(toggled)}
+            prio = rng.randrange(4)
+            index = len(bench.stim.frames[source])
+            data = frames.plain(size, source, index, tag=0xF20, vlan=(prio, 10))
+            bench.tx(source, data, sum(1 << port for port in dests))
+            for port in dests & set(toggled):
+                open_flush.add(port, source, index, data, prio, number)
+            beats -= -(-size // 4)
+
+    bench.wait(flush_at)
+    bench.pause_together([(port, 0) for port in toggled])
+    goose = enable_with_goose(bench, toggled[0], delay, lag, number, 0xF28)
+    open_flush.window(toggled[0], number, clears[toggled[0]], goose[2])
+    bench.sync()
+    bench.drain(100)
+    bench.pause(toggled[0], 0)
+    for port in toggled[1:]:
+        bench.port_cfg(port, rm.PORT_CTRL, CTRL)
+        open_flush.window(port, number, clears[port], len(bench.apb) - 1)
+    bench.sync()
+    bench.drain(200)
+    return toggled[0], lag, goose
+
+
+@pytest.mark.parametrize("seed", range(1, 4))
+def test_enable_random(bench, seed):
+    rng = random.Random(0xF30 + seed)
+    roomy_pools(bench)
+    bench.pace_all("full")
+    bench.wait(400)
+    open_flush = OpenFlush(bench, range(GOOSE_SOURCE))
+    rounds = [random_round(bench, rng, number, open_flush) for number in range(RANDOM_ROUNDS)]
+    bench.sync()
+    bench.drain()
+    open_flush.read_counters()
+    bench.run()
+
+    name = f"flush_random_{seed}"
+    latencies = [check_enable(bench, port, goose, lag, f"round {number}")
+                 for number, (port, lag, goose) in enumerate(rounds)]
+    measured = [cycles for cycles in latencies if cycles is not None]
+    figure(f"{name}_latency_max", max(measured, default=-1), "cycles")
+    figure(f"{name}_latency_over_limit", sum(cycles > LATENCY_LIMIT for cycles in measured),
+           "rounds")
+    open_flush.check(name)
+    full_rate_load(bench, name)
     bench.finish()

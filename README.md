@@ -129,6 +129,7 @@ column is the requirement.
 | GOOSE frame to idle port 7 behind a full park, all eight edge ports sending 60-byte frames to the interlinks at the full stream rate in HSR mode, at four offsets, while ports 1 to 7 send 0, 2, 6 or 12 rounds of GOOSE frames to the ring | 40 cycles | 21 cycles with and without the GOOSE load of the other ports | `make test` (`test_goose_behind_full_park`) |
 | GOOSE frame X from port 7 to interlink 8 and idle port 1, nothing of its port ahead, ending while ports 0 to 6 each have frames for interlink 9 waiting for own post credits (after 20, 24, 28 or 32 rounds of 60-byte frames at the full stream rate in HSR mode) and a 300-byte GOOSE frame to port 7 coming in | 40 cycles | 22 to 23 cycles with the table serving posts alone and with a peer frame on interlink 9 every 15 cycles. At a read of `NODE_SEQ` 3 cycles after X's last beat every sender still had frames without a number | `make test` (`test_goose_behind_promoted_heads`) |
 | HSR GOOSE frame G from interlink 8 to idle port 1 right behind a best-effort HSR frame B, while all eight edge ports each have a frame for interlink 9 waiting for a credit at the park head, six best-effort frames and a GOOSE frame behind it (after 17 rounds of 60-byte frames), B starting at six offsets | 40 cycles | 21 to 27 cycles at all six offsets, B 22 to 38 cycles after its own last byte | `make test` (`test_interlink_goose_behind_promoted_ports`) |
+| Lossless frame to an idle port whose `TX_EN` is set again while its flush may still run: a 64-byte GOOSE frame ending 0 to 3 cycles after the write, 40 to 315 cycles after nine ports began flushing 72 frames of 1,518 bytes, and in random rounds 20 to 320 cycles after two to five ports flushed their copies of multicast bursts | 40 cycles | not met. 28 to 338 cycles, over 40 in 11 of 12 rounds; random rounds up to 71 cycles, over 40 in 11 of 72 (Known issues) | `make test` (`test_flush.py::test_enable_after_flush`, `test_enable_random`) |
 | Lossless frame to a busy port | one maximum-size frame | 376 cycles, 381 with byte-paced (`mac`) ingress, limit 426 | `make test` (`test_busy_port_latency`) |
 | Lossless frame to an idle port, ten 65-byte lossless frames ending in one cycle while eight busy ports pick their next frames together | 40 cycles | first cells split over both banks: 33 to 36 cycles to idle port 1 over the nine sources, 32 to 34 to port 0. All ten first cells in one bank: 32 to 36 cycles to idle port 1, 34 to 35 to port 0, over both banks and the nine sources. With byte-paced ingress (`mac`), split: 28 to 37 cycles to port 1, 28 to 37 to port 0. In one bank: 32 to 36 cycles to port 1, 32 to 36 to port 0. In all 54 sets every frame to a busy port is taken by the first pick window that opens more than 31 cycles after its last byte in | `make test` (`test_idle_port_pick_collision`, `test_idle_port_pick_collision_one_bank`) |
 | Lossless frame to an idle port, every port idle: ten 65-byte GOOSE frames, one from each port to another, first and last beats in one cycle, random destinations, 200 rounds per set, with the ten first cells split over both banks, all in bank 0 or all in bank 1 | 40 cycles | At 1 Gb/s ingress and egress, with the ingress beats spread over the wire time or handed over once their bytes are in: 23 to 37 cycles split, 21 to 35 in bank 0 and in bank 1. At the full AXI rate both ways: 25 to 39 cycles split, 23 to 37 in bank 0 and in bank 1 | `make test` (`test_ten_idle_ports`, `test_ten_idle_ports_one_bank`) |
@@ -305,9 +306,13 @@ other problem it finds, or a pass, fails `make test`
   315 cycles after ports 0 to 8 began flushing 72 long frames together, and
   a GOOSE frame that ends 0 to 3 cycles after the write leaves the idle port
   50 to 338 cycles after its last byte in, in 11 of 12 rounds, against the
-  40 of target 4 (known failure of kind `latency`). Like
-  `test_early_word_release_wait`, it accepts either outcome for a frame of
-  port 0 still queued when the port sends again.
+  40 of target 4 (known failure of kind `latency`). The random rounds of
+  `test_flush.py::test_enable_random`, with two to five edge ports flushing
+  their copies of multicast bursts together and one of them sending again
+  20 to 320 cycles later, find the same in 7, 1 and 3 of 24 rounds on seeds
+  1 to 3, at worst 71, 43 and 54 cycles (known failure of kind `latency`).
+  Like `test_early_word_release_wait`, these tests accept either outcome
+  for a frame still queued when its port sends again.
 - The load of the `test_load_span.py` tests is counted from the beats logged
   at the ports, and an egress frame with a gap inside counts at its worst, so
   the true load is at most the figure given.
