@@ -126,7 +126,10 @@ module kf_buf_free_eng
     queue_pop = load_any && !queue_empty;
   end
 
-  // Pick a step. A link read that was not granted is held until it is.
+  // Pick a step. A link read that was not granted is held until it is. The
+  // round robin moves on at a fresh pick, granted or not, because a link read
+  // is rarely granted in the cycle of its pick, and a walk of one cell would
+  // otherwise wait for every chain walked beside it.
   assign ready = busy_r & ~wait_r;
 
   kf_buf_rr #(
@@ -136,7 +139,7 @@ module kf_buf_free_eng
       .i_rst_n (i_rst_n),
       .i_req   (ready),
       .i_first ('0),
-      .i_update(issue && !hold_r),
+      .i_update(!hold_r),
       .o_grant (rr_grant),
       .o_index (rr_index),
       .o_valid (rr_valid)
