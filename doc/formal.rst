@@ -142,8 +142,9 @@ Assumptions, one per neighbour:
   release owed per destination, and only ``PIPE_LAT`` cycles after
   ``o_fin_ready`` was high (the window counts as high before reset ended,
   which lets the first finish come early and saves depth);
-* an egress port releases each frame it owes once, holds a release and a
-  link read until taken, and reads links only in frames it still owes.
+* an egress port releases each frame it owes once, on the release or the
+  flushed release port, holds a release and a link read until taken, and
+  reads links only in frames it still owes.
 
 Word writes, word reads and metadata are tied off, because they never move a
 cell. The free pulse and the cell pushes are read inside ``kf_buf_mgr``
@@ -178,8 +179,8 @@ cell. The free pulse and the cell pushes are read inside ``kf_buf_mgr``
      - counts
      - The free pulse comes exactly 4 cycles after the finish with no
        destination (one of them in the finish flop), or 2 cycles after the
-       ready of the last owed release (which was picked from its request flop
-       in the cycle before the ready), and at no other time.
+       ready of the last owed release, sent or flushed (which was picked from
+       its request flop in the cycle before the ready), and at no other time.
    * - ``a_free_frame``, ``a_free_entry``
      - counts
      - The pulse names that frame's head cell and carries its cell count and
@@ -194,9 +195,10 @@ together.
 
 Two smaller harnesses take the parts that hold the counts and the free cells
 on their own. ``fv_buf_refcnt`` runs ``kf_buf_refcnt`` alone (8 cells) with the
-same count properties. It lets a frame be finished again right after its free
-pulse and the free engine queue drain at any rate, which the whole manager
-never does. ``fv_buf_free`` runs the free list of one bank, ``kf_buf_free``,
+same count properties, and checks that a frame goes to the flush queue
+exactly when a flushed release freed it. It lets a frame be finished again
+right after its free pulse and both free engine queues drain at any rate,
+which the whole manager never does. ``fv_buf_free`` runs the free list of one bank, ``kf_buf_free``,
 alone (8 cells). Allocation pops only while the list offers a cell and the
 free engine pushes only cells in use. It proves that a pop returns a free
 cell, that ``o_count`` is the number of free cells, and that a bank with a
@@ -266,7 +268,7 @@ What is not proved
   free list.
 * At 16 cells and more the buffer manager is out of reach of these depths,
   because reuse starts only after every cell of a bank has been used once.
-* The free engine queue has a fixed depth of 16 (a local parameter of
+* The free engine queues have fixed depths of 16 and 4 (local parameters of
   ``kf_buf_mgr``) and cell numbers are ``CELL_W`` = 11 bits wide at every size,
   so the reduced runs carry more state than they need.
 * Word data, metadata and the bank arbiter are not covered here. The unit

@@ -1,27 +1,33 @@
 // Free engine, walks freed chains back onto the bank free lists
 //
-// Frames to free wait in a FIFO. Up to NUM_WALKS of them are walked at once, so
-// the engine can return one cell per cycle although each link read takes
-// LINK_LAT cycles. Every step of a walk, the last cell included, passes the same
-// LINK_LAT stages, so at most one cell reaches the free lists per cycle. The
-// pool credit follows the last cell of a frame.
+// Frames to free wait in a FIFO, and frames freed by a flush in a second one.
+// Up to NUM_WALKS of them are walked at once, so the engine can return one cell
+// per cycle although each link read takes LINK_LAT cycles. Every step of a walk,
+// the last cell included, passes the same LINK_LAT stages, so at most one cell
+// reaches the free lists per cycle. The pool credit follows the last cell of a
+// frame.
 module kf_buf_free_eng
   import kf_tm_pkg::*;
 #(
-    parameter  int FREE_DEPTH = 16,
-    parameter  int NUM_WALKS  = 4,
-    parameter  int LINK_LAT   = 3,
-    localparam int FREE_CNT_W = $clog2(FREE_DEPTH + 1),
-    localparam int WALK_W     = (NUM_WALKS > 1) ? $clog2(NUM_WALKS) : 1
+    parameter  int FREE_DEPTH  = 16,
+    parameter  int FLUSH_DEPTH = 4,
+    parameter  int NUM_WALKS   = 4,
+    parameter  int FLUSH_WALKS = 2,
+    parameter  int LINK_LAT    = 3,
+    localparam int FREE_CNT_W  = $clog2(FREE_DEPTH + 1),
+    localparam int FLUSH_CNT_W = $clog2(FLUSH_DEPTH + 1),
+    localparam int WALK_W      = (NUM_WALKS > 1) ? $clog2(NUM_WALKS) : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // Frames whose count reached zero
-    input  logic                       i_free_valid,
-    input  cell_t                      i_free_cell,
-    input  rc_entry_t                  i_free_entry,
-    output logic      [FREE_CNT_W-1:0] o_free_count,
+    // Frames whose count reached zero, by a flushed release or otherwise
+    input  logic                        i_free_valid,
+    input  logic                        i_free_flush,
+    input  cell_t                       i_free_cell,
+    input  rc_entry_t                   i_free_entry,
+    output logic      [ FREE_CNT_W-1:0] o_free_count,
+    output logic      [FLUSH_CNT_W-1:0] o_flush_count,
 
     // Link reads
     output logic  o_link_req,
@@ -48,17 +54,25 @@ module kf_buf_free_eng
     logic [WALK_W-1:0] walk;
   } step_t;
 
-  // Frame FIFO
+  // Frame FIFOs
   frame_t                      queue_head;
   logic                        queue_empty;
   logic                        queue_full;
   logic                        queue_pop;
+  frame_t                      flush_head;
+  logic                        flush_empty;
+  logic                        flush_full;
+  logic                        flush_pop;
+  frame_t                      load_frame;
+  logic                        flush_walk_room;
 
   // Walks
   logic        [NUM_WALKS-1:0] busy_r;
   logic        [NUM_WALKS-1:0] busy_nxt;
   logic        [NUM_WALKS-1:0] wait_r;
   logic        [NUM_WALKS-1:0] wait_nxt;
+  logic        [NUM_WALKS-1:0] flush_r;
+  logic        [NUM_WALKS-1:0] flush_nxt;
   cell_t       [NUM_WALKS-1:0] cur_r;
   cell_t       [NUM_WALKS-1:0] cur_nxt;
   cells_t      [NUM_WALKS-1:0] left_r;
@@ -104,7 +118,7 @@ module kf_buf_free_eng
   ) u_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (i_free_valid),
+      .i_push (i_free_valid && !i_free_flush),
       .i_data ({i_free_cell, i_free_entry}),
       .i_pop  (queue_pop),
       .o_data (queue_head),
@@ -113,7 +127,24 @@ module kf_buf_free_eng
       .o_count(o_free_count)
   );
 
-  // Load the queue head into the lowest idle walk
+  kf_fifo #(
+      .WIDTH($bits(frame_t)),
+      .DEPTH(FLUSH_DEPTH)
+  ) u_flush_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_free_valid && i_free_flush),
+      .i_data ({i_free_cell, i_free_entry}),
+      .i_pop  (flush_pop),
+      .o_data (flush_head),
+      .o_empty(flush_empty),
+      .o_full (flush_full),
+      .o_count(o_flush_count)
+  );
+
+  // Load a queue head into the lowest idle walk. Flushed frames go only when
+  // no other frame waits, and into at most FLUSH_WALKS walks, so their long
+  // chains never hold every walk while sent frames wait.
   always_comb begin
     load_walk = '0;
     load_any  = 1'b0;
@@ -123,7 +154,10 @@ module kf_buf_free_eng
         load_any  = 1'b1;
       end
     end
+    flush_walk_room = $countones(busy_r & flush_r) < FLUSH_WALKS;
     queue_pop = load_any && !queue_empty;
+    flush_pop = load_any && queue_empty && !flush_empty && flush_walk_room;
+    load_frame = queue_pop ? queue_head : flush_head;
   end
 
   // Pick a step. A link read that was not granted is held until it is. The
@@ -174,18 +208,20 @@ module kf_buf_free_eng
   always_comb begin
     busy_nxt         = busy_r;
     wait_nxt         = wait_r;
+    flush_nxt        = flush_r;
     cur_nxt          = cur_r;
     left_nxt         = left_r;
     acct_nxt         = acct_r;
     credit_valid_nxt = 1'b0;
     credit_nxt       = credit_r;
 
-    if (queue_pop) begin
-      busy_nxt[load_walk] = 1'b1;
-      wait_nxt[load_walk] = 1'b0;
-      cur_nxt[load_walk]  = queue_head.cell_id;
-      left_nxt[load_walk] = queue_head.entry.cells;
-      acct_nxt[load_walk] = queue_head.entry.acct;
+    if (queue_pop || flush_pop) begin
+      busy_nxt[load_walk]  = 1'b1;
+      wait_nxt[load_walk]  = 1'b0;
+      flush_nxt[load_walk] = flush_pop;
+      cur_nxt[load_walk]   = load_frame.cell_id;
+      left_nxt[load_walk]  = load_frame.entry.cells;
+      acct_nxt[load_walk]  = load_frame.entry.acct;
     end
 
     if (issue) begin
@@ -212,12 +248,14 @@ module kf_buf_free_eng
     if (!i_rst_n) begin
       busy_r         <= '0;
       wait_r         <= '0;
+      flush_r        <= '0;
       hold_r         <= 1'b0;
       credit_valid_r <= 1'b0;
       step_valid_r   <= '0;
     end else begin
       busy_r         <= busy_nxt;
       wait_r         <= wait_nxt;
+      flush_r        <= flush_nxt;
       hold_r         <= hold_nxt;
       credit_valid_r <= credit_valid_nxt;
       step_valid_r   <= step_valid_nxt;
@@ -239,7 +277,15 @@ module kf_buf_free_eng
 
 `ifndef SYNTHESIS
   a_queue_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free_valid |-> !queue_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (i_free_valid && !i_free_flush) |-> !queue_full);
+  a_flush_queue_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (i_free_valid && i_free_flush) |-> !flush_full);
+  a_flush_walks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      busy_r & flush_r
+  ) <= FLUSH_WALKS);
   a_free_has_cells :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free_valid |->
                    (i_free_entry.cells != '0));
@@ -255,7 +301,7 @@ module kf_buf_free_eng
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_valid |-> (busy_r[done.walk] &&
                    wait_r[done.walk]));
   a_load_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_pop |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (queue_pop || flush_pop) |->
                    !(done_valid && (done.walk == load_walk)));
 `endif
 

@@ -8,7 +8,9 @@
 // requests wait in request flops, their arbiters pick among the flops, urgent
 // word reads first and lossless reads next, and every ready comes from a
 // flop. The release that brings a frame's count to zero queues it for the
-// free engine, which returns its chain and then credits the pools.
+// free engine, which returns its chain and then credits the pools. Releases
+// of flushed frames have a channel and a free queue of their own, and they
+// are taken only where they hold up no other release.
 module kf_buf_mgr
   import kf_tm_pkg::*;
 #(
@@ -71,6 +73,11 @@ module kf_buf_mgr
     output logic  [NUM_PORTS-1:0] o_rel_ready,
     input  cell_t [NUM_PORTS-1:0] i_rel_cell,
 
+    // Releases of frames flushed by disabled egress ports
+    input  logic  [NUM_PORTS-1:0] i_flush_rel_valid,
+    output logic  [NUM_PORTS-1:0] o_flush_rel_ready,
+    input  cell_t [NUM_PORTS-1:0] i_flush_rel_cell,
+
     // Pool credit once a frame's chain is back on the free lists
     output logic        o_credit_valid,
     output frame_acct_t o_credit,
@@ -82,7 +89,11 @@ module kf_buf_mgr
   localparam int BANK_IDX_W = $clog2(BANK_CELLS);
   localparam int FREE_DEPTH = 16;
   localparam int FREE_CNT_W = $clog2(FREE_DEPTH + 1);
+  localparam int FLUSH_DEPTH = 4;
+  localparam int FLUSH_CNT_W = $clog2(FLUSH_DEPTH + 1);
   localparam int NUM_WALKS = 4;
+  // Walks that flushed frames may hold at once
+  localparam int FLUSH_WALKS = 2;
   // Request picked, RAM read, RAM output, capture
   localparam int TABLE_LAT = 3;
   // The free engine sees its ready one cycle after the pick
@@ -107,59 +118,66 @@ module kf_buf_mgr
   } table_rd_t;
 
   // Request flops
-  wr_addr_t  [ NUM_PORTS-1:0] wr_addr_in;
-  wr_addr_t  [ NUM_PORTS-1:0] wr_addr;
-  logic      [ NUM_PORTS-1:0] wr_pend;
-  logic      [ NUM_PORTS-1:0] wr_taken;
-  wr_req_t   [ NUM_PORTS-1:0] wr_pend_req;
-  logic      [ NUM_PORTS-1:0] rd_pend;
-  logic      [ NUM_PORTS-1:0] rd_taken;
-  rd_req_t   [ NUM_PORTS-1:0] rd_pend_req;
-  logic      [ NUM_PORTS-1:0] rd_urgent_r;
-  logic      [ NUM_PORTS-1:0] rd_urgent;
-  table_rd_t [ NUM_PORTS-1:0] meta_rd_req;
-  logic      [ NUM_PORTS-1:0] meta_pend;
-  logic      [ NUM_PORTS-1:0] meta_taken;
-  table_rd_t [ NUM_PORTS-1:0] meta_pend_req;
-  cell_t     [ NUM_PORTS-1:0] meta_pend_cell;
-  logic      [ NUM_PORTS-1:0] meta_pend_lossless;
-  logic      [ NUM_PORTS-1:0] rel_pend;
-  logic      [ NUM_PORTS-1:0] rel_taken;
-  cell_t     [ NUM_PORTS-1:0] rel_pend_cell;
+  wr_addr_t  [  NUM_PORTS-1:0] wr_addr_in;
+  wr_addr_t  [  NUM_PORTS-1:0] wr_addr;
+  logic      [  NUM_PORTS-1:0] wr_pend;
+  logic      [  NUM_PORTS-1:0] wr_taken;
+  wr_req_t   [  NUM_PORTS-1:0] wr_pend_req;
+  logic      [  NUM_PORTS-1:0] rd_pend;
+  logic      [  NUM_PORTS-1:0] rd_taken;
+  rd_req_t   [  NUM_PORTS-1:0] rd_pend_req;
+  logic      [  NUM_PORTS-1:0] rd_urgent_r;
+  logic      [  NUM_PORTS-1:0] rd_urgent;
+  table_rd_t [  NUM_PORTS-1:0] meta_rd_req;
+  logic      [  NUM_PORTS-1:0] meta_pend;
+  logic      [  NUM_PORTS-1:0] meta_taken;
+  table_rd_t [  NUM_PORTS-1:0] meta_pend_req;
+  cell_t     [  NUM_PORTS-1:0] meta_pend_cell;
+  logic      [  NUM_PORTS-1:0] meta_pend_lossless;
+  logic      [  NUM_PORTS-1:0] rel_pend;
+  logic      [  NUM_PORTS-1:0] rel_taken;
+  cell_t     [  NUM_PORTS-1:0] rel_pend_cell;
 
   // Free lists
-  logic      [ NUM_BANKS-1:0] avail;
-  cell_t     [ NUM_BANKS-1:0] head;
-  logic      [ NUM_BANKS-1:0] pop;
-  logic      [ NUM_BANKS-1:0] push;
-  logic      [  BANK_IDX_W:0] bank_free          [NUM_BANKS];
+  logic      [  NUM_BANKS-1:0] avail;
+  cell_t     [  NUM_BANKS-1:0] head;
+  logic      [  NUM_BANKS-1:0] pop;
+  logic      [  NUM_BANKS-1:0] push;
+  logic      [   BANK_IDX_W:0] bank_free          [NUM_BANKS];
 
   // Allocation link write
-  logic                       link_wr_valid;
-  cell_t                      link_wr_cell;
-  cell_t                      link_wr_next;
+  logic                        link_wr_valid;
+  cell_t                       link_wr_cell;
+  cell_t                       link_wr_next;
 
   // Link reads, the free engine is the last reader
-  logic      [ LINK_REQS-1:0] link_rd_valid;
-  logic      [ LINK_REQS-1:0] link_rd_ready;
-  table_rd_t [ LINK_REQS-1:0] link_rd_req;
-  logic      [ LINK_REQS-1:0] link_pend;
-  logic      [ LINK_REQS-1:0] link_taken;
-  table_rd_t [ LINK_REQS-1:0] link_pend_req;
-  cell_t     [ LINK_REQS-1:0] link_pend_cell;
-  logic      [ LINK_REQS-1:0] link_pend_lossless;
-  logic      [ LINK_REQS-1:0] link_rd_rsp;
-  logic      [    META_W-1:0] meta_rd_data;
+  logic      [  LINK_REQS-1:0] link_rd_valid;
+  logic      [  LINK_REQS-1:0] link_rd_ready;
+  table_rd_t [  LINK_REQS-1:0] link_rd_req;
+  logic      [  LINK_REQS-1:0] link_pend;
+  logic      [  LINK_REQS-1:0] link_taken;
+  table_rd_t [  LINK_REQS-1:0] link_pend_req;
+  cell_t     [  LINK_REQS-1:0] link_pend_cell;
+  logic      [  LINK_REQS-1:0] link_pend_lossless;
+  logic      [  LINK_REQS-1:0] link_rd_rsp;
+  logic      [     META_W-1:0] meta_rd_data;
 
   // Free engine
-  logic                       free_valid;
-  cell_t                      free_cell;
-  rc_entry_t                  free_entry;
-  logic      [FREE_CNT_W-1:0] free_count;
-  logic                       fe_link_req;
-  cell_t                      fe_link_cell;
-  logic                       fe_push;
-  cell_t                      fe_push_cell;
+  logic                        free_valid;
+  cell_t                       free_cell;
+  rc_entry_t                   free_entry;
+  logic      [ FREE_CNT_W-1:0] free_count;
+  logic                        fe_link_req;
+  cell_t                       fe_link_cell;
+  logic                        fe_push;
+  cell_t                       fe_push_cell;
+
+  // Flushed releases
+  logic      [  NUM_PORTS-1:0] flush_pend;
+  logic      [  NUM_PORTS-1:0] flush_taken;
+  cell_t     [  NUM_PORTS-1:0] flush_pend_cell;
+  logic                        free_flush;
+  logic      [FLUSH_CNT_W-1:0] flush_count;
 
   // Word writes. Only the word address and class wait in flops. The data is
   // taken from the port in the cycle after the pick, which is the cycle of its
@@ -400,38 +418,62 @@ module kf_buf_mgr
       .i_taken(rel_taken)
   );
 
+  kf_buf_req #(
+      .NUM_REQ(NUM_PORTS),
+      .WIDTH  (CELL_W)
+  ) u_flush_rel_req (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_flush_rel_valid),
+      .o_ready(o_flush_rel_ready),
+      .i_req  (i_flush_rel_cell),
+      .o_valid(flush_pend),
+      .o_req  (flush_pend_cell),
+      .i_taken(flush_taken)
+  );
+
   kf_buf_refcnt #(
-      .NUM_PORTS (NUM_PORTS),
-      .BANK_CELLS(BANK_CELLS),
-      .FREE_DEPTH(FREE_DEPTH)
+      .NUM_PORTS  (NUM_PORTS),
+      .BANK_CELLS (BANK_CELLS),
+      .FREE_DEPTH (FREE_DEPTH),
+      .FLUSH_DEPTH(FLUSH_DEPTH)
   ) u_refcnt (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .o_fin_ready (o_fin_ready),
-      .i_fin_valid (i_fin_valid),
-      .i_fin_cell  (i_fin_cell),
-      .i_fin_entry (i_fin_entry),
-      .i_rel_valid (rel_pend),
-      .o_rel_ready (rel_taken),
-      .i_rel_cell  (rel_pend_cell),
-      .i_free_count(free_count),
-      .o_free_valid(free_valid),
-      .o_free_cell (free_cell),
-      .o_free_entry(free_entry)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .o_fin_ready  (o_fin_ready),
+      .i_fin_valid  (i_fin_valid),
+      .i_fin_cell   (i_fin_cell),
+      .i_fin_entry  (i_fin_entry),
+      .i_rel_valid  (rel_pend),
+      .o_rel_ready  (rel_taken),
+      .i_rel_cell   (rel_pend_cell),
+      .i_flush_valid(flush_pend),
+      .o_flush_ready(flush_taken),
+      .i_flush_cell (flush_pend_cell),
+      .i_free_count (free_count),
+      .i_flush_count(flush_count),
+      .o_free_valid (free_valid),
+      .o_free_flush (free_flush),
+      .o_free_cell  (free_cell),
+      .o_free_entry (free_entry)
   );
 
   // Free engine
   kf_buf_free_eng #(
-      .FREE_DEPTH(FREE_DEPTH),
-      .NUM_WALKS (NUM_WALKS),
-      .LINK_LAT  (LINK_LAT)
+      .FREE_DEPTH (FREE_DEPTH),
+      .FLUSH_DEPTH(FLUSH_DEPTH),
+      .NUM_WALKS  (NUM_WALKS),
+      .FLUSH_WALKS(FLUSH_WALKS),
+      .LINK_LAT   (LINK_LAT)
   ) u_free_eng (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_free_valid  (free_valid),
+      .i_free_flush  (free_flush),
       .i_free_cell   (free_cell),
       .i_free_entry  (free_entry),
       .o_free_count  (free_count),
+      .o_flush_count (flush_count),
       .o_link_req    (fe_link_req),
       .o_link_cell   (fe_link_cell),
       .i_link_gnt    (link_rd_ready[NUM_PORTS]),

@@ -4,6 +4,7 @@
 // waits in a small FIFO beside the word FIFO until the editor reaches it.
 // The port asks for its next frame only when the frames it has taken have at
 // most PICK_WINDOW_BYTES left for the MAC, so a late lossless frame still wins.
+// Sent and flushed frames are released on separate channels.
 // The size parameter shadows the package default so reduced builds can set it
 /* verilator lint_off VARHIDDEN */
 module kf_egr_port
@@ -52,6 +53,11 @@ module kf_egr_port
     input  logic  i_rel_ready,
     output cell_t o_rel_cell,
 
+    // Release of a flushed frame
+    output logic  o_flush_rel_valid,
+    input  logic  i_flush_rel_ready,
+    output cell_t o_flush_rel_cell,
+
     // Frame report after the metadata read
     output logic      o_info_valid,
     output deq_info_t o_info,
@@ -85,6 +91,18 @@ module kf_egr_port
   logic                         flush_valid;
   logic                         flush_ready;
   len_t                         flush_len;
+  logic                         flush_push;
+  logic                         flush_room;
+
+  logic                         last_read;
+  logic                         early1_read;
+  logic                         pend_to_act;
+  logic                         two_words;
+  cell_t                        pend_cell;
+  logic                         rel_room;
+  logic                         rsp_last;
+  logic                         rsp_early1;
+  cell_t                        rsp_head;
 
   logic                         plan_pop;
   egr_plan_t                    plan;
@@ -163,9 +181,15 @@ module kf_egr_port
       .i_rd_rsp          (i_rd_rsp),
       .i_word_count      (word_count),
       .o_rd_pending      (rd_pending),
-      .o_rel_valid       (o_rel_valid),
-      .i_rel_ready       (i_rel_ready),
-      .o_rel_cell        (o_rel_cell),
+      .o_last_read       (last_read),
+      .o_early1_read     (early1_read),
+      .o_pend_to_act     (pend_to_act),
+      .o_two_words       (two_words),
+      .o_pend_cell       (pend_cell),
+      .i_rel_room        (rel_room),
+      .o_rsp_last        (rsp_last),
+      .o_rsp_early1      (rsp_early1),
+      .o_rsp_head        (rsp_head),
       .o_info_valid      (o_info_valid),
       .o_info            (o_info),
       .o_frame_valid     (frame_valid),
@@ -175,11 +199,39 @@ module kf_egr_port
       .o_flush_valid     (flush_valid),
       .i_flush_ready     (flush_ready),
       .o_flush_len       (flush_len),
+      .i_flush_room      (flush_room),
       .o_early_words     (early_words),
       .i_sched_base      (sched_base),
       .i_sched_next      (sched_next),
       .i_strip_beats     (act_strip_r),
       .i_started         (act_started)
+  );
+
+  // Releases
+  assign flush_push = flush_valid && flush_ready;
+
+  kf_egr_release u_release (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_last_read      (last_read),
+      .i_early1_read    (early1_read),
+      .i_pend_to_act    (pend_to_act),
+      .i_two_words      (two_words),
+      .i_pend_cell      (pend_cell),
+      .o_rel_room       (rel_room),
+      .i_rd_rsp         (i_rd_rsp),
+      .i_rsp_last       (rsp_last),
+      .i_rsp_early1     (rsp_early1),
+      .i_rsp_head       (rsp_head),
+      .i_flush_push     (flush_push),
+      .i_flush_cell     (pend_cell),
+      .o_flush_room     (flush_room),
+      .o_rel_valid      (o_rel_valid),
+      .i_rel_ready      (i_rel_ready),
+      .o_rel_cell       (o_rel_cell),
+      .o_flush_rel_valid(o_flush_rel_valid),
+      .i_flush_rel_ready(i_flush_rel_ready),
+      .o_flush_rel_cell (o_flush_rel_cell)
   );
 
   // Frame plans
@@ -336,7 +388,7 @@ module kf_egr_port
   // because both share the length field.
   assign flush_ready      = !sent_valid;
   assign o_tx_evt.sent    = sent_valid;
-  assign o_tx_evt.flushed = flush_valid && flush_ready;
+  assign o_tx_evt.flushed = flush_push;
   assign o_tx_evt.len     = sent_valid ? sent_len : flush_len;
 
 `ifndef SYNTHESIS

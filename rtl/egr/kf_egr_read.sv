@@ -62,10 +62,17 @@ module kf_egr_read
     input  logic    [WORD_COUNT_W-1:0] i_word_count,
     output logic    [WORD_COUNT_W-1:0] o_rd_pending,
 
-    // Release
-    output logic  o_rel_valid,
-    input  logic  i_rel_ready,
-    output cell_t o_rel_cell,
+    // Release slots, reserved by the last word read and by an early word 1,
+    // and the tags of the word responses
+    output logic  o_last_read,
+    output logic  o_early1_read,
+    output logic  o_pend_to_act,
+    output logic  o_two_words,
+    output cell_t o_pend_cell,
+    input  logic  i_rel_room,
+    output logic  o_rsp_last,
+    output logic  o_rsp_early1,
+    output cell_t o_rsp_head,
 
     // Frame report
     output logic      o_info_valid,
@@ -77,10 +84,11 @@ module kf_egr_read
     output meta_t    o_frame_meta,
     output egr_cfg_t o_frame_cfg,
 
-    // Frame flushed by a disabled port
+    // Frame flushed by a disabled port, and room for its release
     output logic o_flush_valid,
     input  logic i_flush_ready,
     output len_t o_flush_len,
+    input  logic i_flush_room,
 
     // Words of the pending frame requested before its plan
     output logic [1:0] o_early_words,
@@ -94,12 +102,6 @@ module kf_egr_read
     input logic         i_started
 );
 
-  // Releases can wait about a hundred cycles behind the free engine's walks
-  // when every port ends a long frame at once. The last word of a frame is read
-  // only with room for its release, so the FIFO covers the short frames sent
-  // meanwhile.
-  localparam int REL_FIFO_DEPTH = 8;
-  localparam int REL_COUNT_W = $clog2(REL_FIFO_DEPTH + 1);
   localparam int CELL_IDX_W = FRAME_WORDS_W - WORD_IDX_W;
 
   // A word read that turns urgent is ready within URGENT_BOUND cycles: two
@@ -217,42 +219,13 @@ module kf_egr_read
   cell_t                           link_next_r;
   cell_t                           link_next_nxt;
 
-  // Outstanding reads and releases
-  logic         [ REL_COUNT_W-1:0] last_pending_r;
-  logic         [ REL_COUNT_W-1:0] last_pending_nxt;
-  logic                            flush_rel_valid_r;
-  logic                            flush_rel_valid_nxt;
-  logic                            early1_open_r;
-  logic                            early1_open_nxt;
-  logic                            early1_rsp_r;
-  logic                            early1_rsp_nxt;
-  logic                            early1_last_r;
-  logic                            early1_last_nxt;
-  logic                            early1_rsp_now;
-  logic                            early1_resolve;
-  logic                            early1_push_now;
-  logic                            early1_push_rsp;
-  logic                            early1_unreserve;
-  cell_t                           rel_push_cell;
-  cell_t                           flush_rel_cell_r;
-  cell_t                           flush_rel_cell_nxt;
-  logic                            rel_valid_r;
-  logic                            rel_valid_nxt;
-  cell_t                           rel_cell_r;
-  cell_t                           rel_cell_nxt;
-
+  // Outstanding reads
   logic                            tag_push;
   rd_tag_t                         tag_in;
   rd_tag_t                         tag_out;
   logic                            tag_empty;
   logic                            tag_full;
   logic         [WORD_COUNT_W-1:0] tag_count;
-  logic                            rel_push;
-  logic                            rel_pop;
-  cell_t                           rel_fifo_cell;
-  logic                            rel_empty;
-  logic                            rel_full;
-  logic         [ REL_COUNT_W-1:0] rel_count;
 
   logic                            head_take;
   logic                            head_hurry;
@@ -319,8 +292,7 @@ module kf_egr_read
     pend_to_act = meta_bypass
         || ((pend_state_r == PEND_READY) && !pend_flush_r && !act_valid_r && i_frame_ready);
     act_len = meta_bypass ? i_meta_rd_data.len : pend_meta_r.len;
-    pend_flushed = (pend_state_r == PEND_READY) && pend_flush_r && !flush_rel_valid_r
-        && i_flush_ready;
+    pend_flushed = (pend_state_r == PEND_READY) && pend_flush_r && i_flush_ready;
 
     case (pend_state_r)
       PEND_IDLE: begin
@@ -422,8 +394,10 @@ module kf_egr_read
 
     // Take the next frame only near the end of the one being sent, so that a
     // lossless frame arriving meanwhile is not left behind a best-effort pick.
-    // A disabled port sends nothing, and its flushes need no window.
-    ready_nxt = (pend_state_nxt == PEND_IDLE) && (i_window_open || !i_cfg.port[PORT].tx_en);
+    // A disabled port sends nothing, and its flushes need no window, only room
+    // for their releases, so a flushed frame never waits in the pending slot.
+    ready_nxt = (pend_state_nxt == PEND_IDLE)
+        && (i_cfg.port[PORT].tx_en ? i_window_open : i_flush_room);
   end
 
   // Word requests
@@ -435,7 +409,7 @@ module kf_egr_read
     cell_ok = !new_cell || (link_state_r == LINK_HAVE);
     word_room = (int'(i_word_count) + int'(tag_count)) < WORD_FIFO_DEPTH;
     last_word = act_word_r == act_last_word_r;
-    rel_room = (int'(rel_count) + int'(last_pending_r)) < REL_FIFO_DEPTH;
+    rel_room = i_rel_room;
     act_rd_valid = act_valid_r && cell_ok && word_room && (!last_word || rel_room);
 
     // Words 0 and 1 of the pending frame go after the last read of the
@@ -567,51 +541,6 @@ module kf_egr_read
     endcase
   end
 
-  // Releases
-  // An early word 1 holds a release slot from its ready until the metadata
-  // shows whether the frame has more words. A two-word frame is released with
-  // the response of word 1, or at once when that response came first.
-  always_comb begin
-    early1_rsp_now = i_rd_rsp && tag_out.early1;
-    early1_resolve = pend_to_act && (early1_open_r || early1_fire);
-    early1_push_now = early1_resolve && two_words && early1_rsp_r;
-    early1_push_rsp = early1_rsp_now && ((early1_resolve && two_words) || early1_last_r);
-    early1_unreserve = early1_resolve && !two_words;
-    early1_open_nxt = (early1_open_r || early1_fire) && !pend_to_act;
-    early1_rsp_nxt = (early1_rsp_r || (early1_rsp_now && early1_open_r)) && !pend_to_act;
-    early1_last_nxt = (early1_last_r && !early1_rsp_now)
-        || (early1_resolve && two_words && !early1_rsp_r && !early1_rsp_now);
-
-    rel_push = (i_rd_rsp && tag_out.last) || early1_push_rsp || early1_push_now;
-    rel_push_cell = early1_push_now ? pend_cell_r : tag_out.head;
-    last_pending_nxt = last_pending_r + REL_COUNT_W'(act_fire && last_word)
-        + REL_COUNT_W'(early1_fire) - REL_COUNT_W'(rel_push) - REL_COUNT_W'(early1_unreserve);
-    flush_rel_valid_nxt = flush_rel_valid_r;
-    flush_rel_cell_nxt = flush_rel_cell_r;
-    rel_valid_nxt = rel_valid_r;
-    rel_cell_nxt = rel_cell_r;
-    rel_pop = 1'b0;
-
-    if (pend_flushed) begin
-      flush_rel_valid_nxt = 1'b1;
-      flush_rel_cell_nxt  = pend_cell_r;
-    end
-
-    // A chain release goes ahead of a flushed one
-    if (!rel_valid_r || i_rel_ready) begin
-      rel_valid_nxt = 1'b0;
-      if (!rel_empty) begin
-        rel_valid_nxt = 1'b1;
-        rel_cell_nxt  = rel_fifo_cell;
-        rel_pop       = 1'b1;
-      end else if (flush_rel_valid_r) begin
-        rel_valid_nxt       = 1'b1;
-        rel_cell_nxt        = flush_rel_cell_r;
-        flush_rel_valid_nxt = 1'b0;
-      end
-    end
-  end
-
   kf_fifo #(
       .WIDTH($bits(rd_tag_t)),
       .DEPTH(WORD_FIFO_DEPTH)
@@ -627,94 +556,63 @@ module kf_egr_read
       .o_count(tag_count)
   );
 
-  kf_fifo #(
-      .WIDTH(CELL_W),
-      .DEPTH(REL_FIFO_DEPTH)
-  ) u_rel_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (rel_push),
-      .i_data (rel_push_cell),
-      .i_pop  (rel_pop),
-      .o_data (rel_fifo_cell),
-      .o_empty(rel_empty),
-      .o_full (rel_full),
-      .o_count(rel_count)
-  );
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pend_state_r      <= PEND_IDLE;
-      pend_cell_r       <= '0;
-      pend_flush_r      <= 1'b0;
-      pend_lossless_r   <= 1'b0;
-      pend_hurry_r      <= 1'b0;
-      pend_due_r        <= 1'b0;
-      pend_due1_r       <= 1'b0;
-      early_state_r     <= EARLY_NONE;
-      pend_cfg_r        <= '0;
-      pend_meta_r       <= '0;
-      ready_r           <= 1'b0;
-      tx_en_r           <= 1'b1;
-      tx_en_take_r      <= 1'b1;
-      info_valid_r      <= 1'b0;
-      info_r            <= '0;
-      act_valid_r       <= 1'b0;
-      act_head_r        <= '0;
-      act_cell_r        <= '0;
-      act_cell_idx_r    <= '0;
-      act_word_r        <= '0;
-      act_last_word_r   <= '0;
-      act_lossless_r    <= 1'b0;
-      act_hurry_r       <= 1'b0;
-      act_due1_r        <= 1'b0;
-      sched_urgent_r    <= 1'b0;
-      link_state_r      <= LINK_IDLE;
-      link_next_r       <= '0;
-      last_pending_r    <= '0;
-      flush_rel_valid_r <= 1'b0;
-      early1_open_r     <= 1'b0;
-      early1_rsp_r      <= 1'b0;
-      early1_last_r     <= 1'b0;
-      flush_rel_cell_r  <= '0;
-      rel_valid_r       <= 1'b0;
-      rel_cell_r        <= '0;
+      pend_state_r    <= PEND_IDLE;
+      pend_cell_r     <= '0;
+      pend_flush_r    <= 1'b0;
+      pend_lossless_r <= 1'b0;
+      pend_hurry_r    <= 1'b0;
+      pend_due_r      <= 1'b0;
+      pend_due1_r     <= 1'b0;
+      early_state_r   <= EARLY_NONE;
+      pend_cfg_r      <= '0;
+      pend_meta_r     <= '0;
+      ready_r         <= 1'b0;
+      tx_en_r         <= 1'b1;
+      tx_en_take_r    <= 1'b1;
+      info_valid_r    <= 1'b0;
+      info_r          <= '0;
+      act_valid_r     <= 1'b0;
+      act_head_r      <= '0;
+      act_cell_r      <= '0;
+      act_cell_idx_r  <= '0;
+      act_word_r      <= '0;
+      act_last_word_r <= '0;
+      act_lossless_r  <= 1'b0;
+      act_hurry_r     <= 1'b0;
+      act_due1_r      <= 1'b0;
+      sched_urgent_r  <= 1'b0;
+      link_state_r    <= LINK_IDLE;
+      link_next_r     <= '0;
     end else begin
-      pend_state_r      <= pend_state_nxt;
-      pend_cell_r       <= pend_cell_nxt;
-      pend_flush_r      <= pend_flush_nxt;
-      pend_lossless_r   <= pend_lossless_nxt;
-      pend_hurry_r      <= pend_hurry_nxt;
-      pend_due_r        <= pend_due_nxt;
-      pend_due1_r       <= pend_due1_nxt;
-      early_state_r     <= early_state_nxt;
-      pend_cfg_r        <= pend_cfg_nxt;
-      pend_meta_r       <= pend_meta_nxt;
-      ready_r           <= ready_nxt;
-      tx_en_r           <= i_cfg.port[PORT].tx_en;
-      tx_en_take_r      <= tx_en_r;
-      info_valid_r      <= info_valid_nxt;
-      info_r            <= info_nxt;
-      act_valid_r       <= act_valid_nxt;
-      act_head_r        <= act_head_nxt;
-      act_cell_r        <= act_cell_nxt;
-      act_cell_idx_r    <= act_cell_idx_nxt;
-      act_word_r        <= act_word_nxt;
-      act_last_word_r   <= act_last_word_nxt;
-      act_lossless_r    <= act_lossless_nxt;
-      act_hurry_r       <= act_hurry_nxt;
-      act_due1_r        <= act_due1_nxt;
-      sched_urgent_r    <= sched_urgent_nxt;
-      link_state_r      <= link_state_nxt;
-      link_next_r       <= link_next_nxt;
-      last_pending_r    <= last_pending_nxt;
-      flush_rel_valid_r <= flush_rel_valid_nxt;
-      early1_open_r     <= early1_open_nxt;
-      early1_rsp_r      <= early1_rsp_nxt;
-      early1_last_r     <= early1_last_nxt;
-      flush_rel_cell_r  <= flush_rel_cell_nxt;
-      rel_valid_r       <= rel_valid_nxt;
-      rel_cell_r        <= rel_cell_nxt;
+      pend_state_r    <= pend_state_nxt;
+      pend_cell_r     <= pend_cell_nxt;
+      pend_flush_r    <= pend_flush_nxt;
+      pend_lossless_r <= pend_lossless_nxt;
+      pend_hurry_r    <= pend_hurry_nxt;
+      pend_due_r      <= pend_due_nxt;
+      pend_due1_r     <= pend_due1_nxt;
+      early_state_r   <= early_state_nxt;
+      pend_cfg_r      <= pend_cfg_nxt;
+      pend_meta_r     <= pend_meta_nxt;
+      ready_r         <= ready_nxt;
+      tx_en_r         <= i_cfg.port[PORT].tx_en;
+      tx_en_take_r    <= tx_en_r;
+      info_valid_r    <= info_valid_nxt;
+      info_r          <= info_nxt;
+      act_valid_r     <= act_valid_nxt;
+      act_head_r      <= act_head_nxt;
+      act_cell_r      <= act_cell_nxt;
+      act_cell_idx_r  <= act_cell_idx_nxt;
+      act_word_r      <= act_word_nxt;
+      act_last_word_r <= act_last_word_nxt;
+      act_lossless_r  <= act_lossless_nxt;
+      act_hurry_r     <= act_hurry_nxt;
+      act_due1_r      <= act_due1_nxt;
+      sched_urgent_r  <= sched_urgent_nxt;
+      link_state_r    <= link_state_nxt;
+      link_next_r     <= link_next_nxt;
     end
   end
 
@@ -729,15 +627,13 @@ module kf_egr_read
   // back within a bound whatever the frame's class. Only the free engine's
   // walks read links round robin.
   assign o_link_rd_lossless = 1'b1;
-  assign o_rel_valid = rel_valid_r;
-  assign o_rel_cell = rel_cell_r;
   assign o_info_valid = info_valid_r;
   assign o_info = info_r;
   assign o_frame_valid   = (pend_state_r == PEND_PLAN)
       || ((pend_state_r == PEND_READY) && pend_to_act);
   assign o_frame_meta = pend_meta_r;
   assign o_frame_cfg = pend_cfg_r;
-  assign o_flush_valid = (pend_state_r == PEND_READY) && pend_flush_r && !flush_rel_valid_r;
+  assign o_flush_valid = (pend_state_r == PEND_READY) && pend_flush_r;
   assign o_flush_len = pend_meta_r.len;
   always_comb begin
     case (early_state_r)
@@ -747,6 +643,14 @@ module kf_egr_read
     endcase
   end
   assign o_rd_pending = tag_count;
+  assign o_last_read = act_fire && last_word;
+  assign o_early1_read = early1_fire;
+  assign o_pend_to_act = pend_to_act;
+  assign o_two_words = two_words;
+  assign o_pend_cell = pend_cell_r;
+  assign o_rsp_last = tag_out.last;
+  assign o_rsp_early1 = tag_out.early1;
+  assign o_rsp_head = tag_out.head;
 
 `ifndef SYNTHESIS
   // Handshakes
@@ -799,11 +703,6 @@ module kf_egr_read
     (o_rd_valid && !i_rd_ready) |=> (o_rd_valid && $stable(
       o_rd_req
   )));
-  a_rel_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_rel_valid && !i_rel_ready) |=> (o_rel_valid && $stable(
-      o_rel_cell
-  )));
 
   // Stored frames are never runts
   a_meta_len :
@@ -811,32 +710,16 @@ module kf_egr_read
     i_meta_rd_rsp |-> ((int'(i_meta_rd_data.len) >= MIN_LEN)
       && (int'(i_meta_rd_data.len) <= MAX_LEN_CEIL)));
 
-  // Room for every outstanding word and release
+  // Room for every outstanding word
   a_word_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (int'(i_word_count) + int'(tag_count)) <= WORD_FIFO_DEPTH);
   a_tag_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_push |-> (!tag_full || i_rd_rsp));
-  a_rel_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_push |-> (!rel_full || rel_pop));
-  a_last_pending_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (int'(rel_count) + int'(last_pending_r)) <= REL_FIFO_DEPTH);
-
-  // A chain release follows the response to the frame's last word
-  a_release_after_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rel_push |-> ((i_rd_rsp && (tag_out.last || tag_out.early1)) || early1_push_now));
-  a_release_one_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {i_rd_rsp && tag_out.last, early1_push_rsp, early1_push_now}
-  ));
   // A due word 1 is asked for, urgent, in the cycle after the ready of word 0
   a_word1_after_word0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (early_fire && pend_due1_r) |=>
     ((o_rd_valid && (o_rd_req.word == WORD_IDX_W'(1)) && o_rd_urgent) || !word_room || !rel_room));
-  a_early1_resolved :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(early1_open_r && early1_last_r));
   a_cell_advance_linked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (act_fire && new_cell) |-> (link_state_r == LINK_HAVE));

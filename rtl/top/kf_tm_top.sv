@@ -131,6 +131,9 @@ module kf_tm_top
   logic        [ NUM_PORTS-1:0]                  rel_valid;
   logic        [ NUM_PORTS-1:0]                  rel_ready;
   cell_t       [ NUM_PORTS-1:0]                  rel_cell;
+  logic        [ NUM_PORTS-1:0]                  flush_rel_valid;
+  logic        [ NUM_PORTS-1:0]                  flush_rel_ready;
+  cell_t       [ NUM_PORTS-1:0]                  flush_rel_cell;
   logic        [ NUM_PORTS-1:0]                  info_valid;
   deq_info_t   [ NUM_PORTS-1:0]                  info;
   logic                                          credit_valid;
@@ -392,6 +395,9 @@ module kf_tm_top
       .i_rel_valid       (rel_valid),
       .o_rel_ready       (rel_ready),
       .i_rel_cell        (rel_cell),
+      .i_flush_rel_valid (flush_rel_valid),
+      .o_flush_rel_ready (flush_rel_ready),
+      .i_flush_rel_cell  (flush_rel_cell),
       .o_credit_valid    (credit_valid),
       .o_credit          (credit),
       .o_free_cells      (free_cells)
@@ -465,6 +471,9 @@ module kf_tm_top
         .o_rel_valid       (rel_valid[p]),
         .i_rel_ready       (rel_ready[p]),
         .o_rel_cell        (rel_cell[p]),
+        .o_flush_rel_valid (flush_rel_valid[p]),
+        .i_flush_rel_ready (flush_rel_ready[p]),
+        .o_flush_rel_cell  (flush_rel_cell[p]),
         .o_info_valid      (info_valid[p]),
         .o_info            (info[p]),
         .o_tvalid          (o_tx_tvalid[p]),

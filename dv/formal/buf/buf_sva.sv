@@ -30,6 +30,9 @@ module kf_buf_sva
     input logic        [NUM_PORTS-1:0] i_rel_valid,
     input logic        [NUM_PORTS-1:0] o_rel_ready,
     input cell_t       [NUM_PORTS-1:0] i_rel_cell,
+    input logic        [NUM_PORTS-1:0] i_flush_valid,
+    input logic        [NUM_PORTS-1:0] o_flush_ready,
+    input cell_t       [NUM_PORTS-1:0] i_flush_cell,
     input logic                        o_credit_valid,
     input frame_acct_t                 o_credit,
     input logic        [     CELL_W:0] o_free_cells,
@@ -102,12 +105,17 @@ module kf_buf_sva
 
     fin_slot = in_range(i_fin_cell) ? owner_r[i_fin_cell] : 0;
 
+    // Releases of sent and of flushed frames, at most one a cycle
     rel_take = 1'b0;
     rel_cell = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (i_rel_valid[p] && o_rel_ready[p]) begin
         rel_take = 1'b1;
         rel_cell = i_rel_cell[p];
+      end
+      if (i_flush_valid[p] && o_flush_ready[p]) begin
+        rel_take = 1'b1;
+        rel_cell = i_flush_cell[p];
       end
     end
     rel_slot  = in_range(rel_cell) ? owner_r[rel_cell] : 0;
@@ -252,6 +260,10 @@ module kf_buf_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fin_valid |-> (in_range(
       i_fin_cell
   ) && held_r[i_fin_cell] && (frame_r[fin_slot] == FRAME_BUILD)));
+  a_one_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      {i_rel_valid & o_rel_ready, i_flush_valid & o_flush_ready}
+  ) <= 1);
   a_release_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_take |-> (in_range(
       rel_cell
@@ -275,6 +287,9 @@ bind kf_buf_mgr kf_buf_sva #(
     .i_rel_valid     (rel_pend),
     .o_rel_ready     (rel_taken),
     .i_rel_cell      (rel_pend_cell),
+    .i_flush_valid   (flush_pend),
+    .o_flush_ready   (flush_taken),
+    .i_flush_cell    (flush_pend_cell),
     .o_credit_valid  (o_credit_valid),
     .o_credit        (o_credit),
     .o_free_cells    (o_free_cells),

@@ -41,6 +41,8 @@ module fv_buf
     // Egress ports
     input logic  [NUM_PORTS-1:0] i_rel_valid,
     input cell_t [NUM_PORTS-1:0] i_rel_cell,
+    input logic  [NUM_PORTS-1:0] i_flush_rel_valid,
+    input cell_t [NUM_PORTS-1:0] i_flush_rel_cell,
     input logic  [NUM_PORTS-1:0] i_link_rd_valid,
     input cell_t [NUM_PORTS-1:0] i_link_rd_cell,
     input logic  [NUM_PORTS-1:0] i_link_rd_lossless
@@ -70,6 +72,7 @@ module fv_buf
   logic        [NUM_PORTS-1:0] cell_rsp_valid;
   cell_rsp_t                   cell_rsp;
   logic        [NUM_PORTS-1:0] rel_ready;
+  logic        [NUM_PORTS-1:0] flush_rel_ready;
   logic        [NUM_PORTS-1:0] link_rd_ready;
   logic        [NUM_PORTS-1:0] link_rd_rsp;
   cell_t                       link_rd_data;
@@ -128,6 +131,9 @@ module fv_buf
       .i_rel_valid       (i_rel_valid),
       .o_rel_ready       (rel_ready),
       .i_rel_cell        (i_rel_cell),
+      .i_flush_rel_valid (i_flush_rel_valid),
+      .o_flush_rel_ready (flush_rel_ready),
+      .i_flush_rel_cell  (i_flush_rel_cell),
       .o_credit_valid    (credit_valid),
       .o_credit          (credit),
       .o_free_cells      (free_cells)
@@ -247,16 +253,21 @@ module fv_buf
     free_slot       = owner_r[free_cell[ADDR_W-1:0]];
   end
 
-  // Releases accepted this cycle, at most one
+  // Releases accepted this cycle, of sent or flushed frames, at most one
   always_comb begin
-    rel_take = |(rel_ready & i_rel_valid);
+    rel_take = |(rel_ready & i_rel_valid) || |(flush_rel_ready & i_flush_rel_valid);
     rel_port = '0;
+    rel_head = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (rel_ready[p] && i_rel_valid[p]) begin
         rel_port = port_t'(p);
+        rel_head = i_rel_cell[p][ADDR_W-1:0];
+      end
+      if (flush_rel_ready[p] && i_flush_rel_valid[p]) begin
+        rel_port = port_t'(p);
+        rel_head = i_flush_rel_cell[p][ADDR_W-1:0];
       end
     end
-    rel_head = i_rel_cell[rel_port][ADDR_W-1:0];
     rel_slot = owner_r[rel_head];
   end
 
@@ -478,22 +489,27 @@ module fv_buf
   // owes.
   logic  [NUM_PORTS-1:0] rel_wait_r;
   cell_t [NUM_PORTS-1:0] rel_wait_cell_r;
+  logic  [NUM_PORTS-1:0] flush_wait_r;
+  cell_t [NUM_PORTS-1:0] flush_wait_cell_r;
   logic  [NUM_PORTS-1:0] link_wait_r;
   cell_t [NUM_PORTS-1:0] link_wait_cell_r;
   logic  [NUM_PORTS-1:0] link_wait_lossless_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rel_wait_r  <= '0;
-      link_wait_r <= '0;
+      rel_wait_r   <= '0;
+      flush_wait_r <= '0;
+      link_wait_r  <= '0;
     end else begin
-      rel_wait_r  <= i_rel_valid & ~rel_ready;
-      link_wait_r <= i_link_rd_valid & ~link_rd_ready;
+      rel_wait_r   <= i_rel_valid & ~rel_ready;
+      flush_wait_r <= i_flush_rel_valid & ~flush_rel_ready;
+      link_wait_r  <= i_link_rd_valid & ~link_rd_ready;
     end
   end
 
   always_ff @(posedge i_clk) begin
     rel_wait_cell_r <= i_rel_cell;
+    flush_wait_cell_r <= i_flush_rel_cell;
     link_wait_cell_r <= i_link_rd_cell;
     link_wait_lossless_r <= i_link_rd_lossless;
   end
@@ -513,6 +529,17 @@ module fv_buf
           assume (state_r[i_rel_cell[p][ADDR_W-1:0]] == CELL_STORED);
           assume (is_head(i_rel_cell[p]));
           assume (owed_r[owner_r[i_rel_cell[p][ADDR_W-1:0]]][p]);
+        end
+        if (flush_wait_r[p]) begin
+          assume (i_flush_rel_valid[p] && (i_flush_rel_cell[p] == flush_wait_cell_r[p]));
+        end
+        if (i_flush_rel_valid[p]) begin
+          assume (32'(i_flush_rel_cell[p]) < NUM_CELLS);
+          assume (state_r[i_flush_rel_cell[p][ADDR_W-1:0]] == CELL_STORED);
+          assume (is_head(i_flush_rel_cell[p]));
+          assume (owed_r[owner_r[i_flush_rel_cell[p][ADDR_W-1:0]]][p]);
+          // A port releases a frame on one channel only
+          assume (!(i_rel_valid[p] && (i_rel_cell[p] == i_flush_rel_cell[p])));
         end
         if (i_link_rd_valid[p]) begin
           assume (32'(i_link_rd_cell[p]) < NUM_CELLS);
@@ -575,6 +602,13 @@ module fv_buf
   // Reachability
   logic [NUM_CELLS-1:0] reused_r;
   logic [NUM_CELLS-1:0][1:0] fin_count_r;
+  logic [NUM_SLOTS-1:0] flush_freed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (free_valid) begin
+      flush_freed_r[free_slot] <= u_dut.free_flush;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (i_fin_valid) begin
@@ -595,6 +629,8 @@ module fv_buf
       c_credit : cover (credit_valid);
       c_reuse : cover (granted_r && cell_rsp.ok && reused_r[cell_rsp.cell_id[ADDR_W-1:0]]);
       c_two_releases : cover (free_valid && (fin_count_r[free_cell[ADDR_W-1:0]] == 2'd2));
+      c_flush_free : cover (free_valid && u_dut.free_flush);
+      c_flush_credit : cover (credit_valid && flush_freed_r[credit[SLOT_W-1:0]]);
       c_all_in_use : cover (free_cells == '0);
     end
   end

@@ -1,18 +1,19 @@
 // Formal harness of the reference count pipeline alone
 //
 // Small enough for an unbounded proof. A frame is keyed by its head cell, is
-// finished once, released once by each port it was kept on, and can be
-// finished again only after its free pulse. The free engine queue drains at
-// any rate.
+// finished once, released once by each port it was kept on, as a sent or a
+// flushed frame, and can be finished again only after its free pulse. The
+// free engine queues drain at any rate.
 module fv_buf_refcnt
   import kf_tm_pkg::*;
 #(
-    parameter int NUM_PORTS  = 2,
-    parameter int NUM_CELLS  = 8,
-    parameter int FREE_DEPTH = 16,
+    parameter int NUM_PORTS   = 2,
+    parameter int NUM_CELLS   = 8,
+    parameter int FREE_DEPTH  = 16,
+    parameter int FLUSH_DEPTH = 4,
     // Finish to free pulse. A release frees one cycle sooner after it is
     // accepted, because it skips the finish flop.
-    parameter int COUNT_LAT  = 4
+    parameter int COUNT_LAT   = 4
 ) (
     input logic                        i_clk,
     input logic                        i_rst_n,
@@ -23,40 +24,53 @@ module fv_buf_refcnt
     input frame_acct_t                 i_fin_acct,
     input logic        [NUM_PORTS-1:0] i_rel_valid,
     input cell_t       [NUM_PORTS-1:0] i_rel_cell,
-    input logic                        i_queue_pop
+    input logic        [NUM_PORTS-1:0] i_flush_valid,
+    input cell_t       [NUM_PORTS-1:0] i_flush_cell,
+    input logic                        i_queue_pop,
+    input logic                        i_flush_pop
 );
 
   localparam int ADDR_W = $clog2(NUM_CELLS);
   localparam int FREE_CNT_W = $clog2(FREE_DEPTH + 1);
+  localparam int FLUSH_CNT_W = $clog2(FLUSH_DEPTH + 1);
 
   typedef logic [ADDR_W-1:0] addr_t;
 
-  logic                       fin_ready;
-  logic      [ NUM_PORTS-1:0] rel_ready;
-  logic                       free_valid;
-  cell_t                      free_cell;
-  rc_entry_t                  free_entry;
-  rc_entry_t                  fin_entry;
-  logic      [FREE_CNT_W-1:0] queue_count_r;
+  logic                        fin_ready;
+  logic      [  NUM_PORTS-1:0] rel_ready;
+  logic      [  NUM_PORTS-1:0] flush_ready;
+  logic                        free_valid;
+  logic                        free_flush;
+  cell_t                       free_cell;
+  rc_entry_t                   free_entry;
+  rc_entry_t                   fin_entry;
+  logic      [ FREE_CNT_W-1:0] queue_count_r;
+  logic      [FLUSH_CNT_W-1:0] flush_count_r;
 
   kf_buf_refcnt #(
-      .NUM_PORTS (NUM_PORTS),
-      .BANK_CELLS(NUM_CELLS / NUM_BANKS),
-      .FREE_DEPTH(FREE_DEPTH)
+      .NUM_PORTS  (NUM_PORTS),
+      .BANK_CELLS (NUM_CELLS / NUM_BANKS),
+      .FREE_DEPTH (FREE_DEPTH),
+      .FLUSH_DEPTH(FLUSH_DEPTH)
   ) u_dut (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .o_fin_ready (fin_ready),
-      .i_fin_valid (i_fin_valid),
-      .i_fin_cell  (i_fin_cell),
-      .i_fin_entry (fin_entry),
-      .i_rel_valid (i_rel_valid),
-      .o_rel_ready (rel_ready),
-      .i_rel_cell  (i_rel_cell),
-      .i_free_count(queue_count_r),
-      .o_free_valid(free_valid),
-      .o_free_cell (free_cell),
-      .o_free_entry(free_entry)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .o_fin_ready  (fin_ready),
+      .i_fin_valid  (i_fin_valid),
+      .i_fin_cell   (i_fin_cell),
+      .i_fin_entry  (fin_entry),
+      .i_rel_valid  (i_rel_valid),
+      .o_rel_ready  (rel_ready),
+      .i_rel_cell   (i_rel_cell),
+      .i_flush_valid(i_flush_valid),
+      .o_flush_ready(flush_ready),
+      .i_flush_cell (i_flush_cell),
+      .i_free_count (queue_count_r),
+      .i_flush_count(flush_count_r),
+      .o_free_valid (free_valid),
+      .o_free_flush (free_flush),
+      .o_free_cell  (free_cell),
+      .o_free_entry (free_entry)
   );
 
   // Start in reset
@@ -85,13 +99,16 @@ module fv_buf_refcnt
     fin_entry.acct  = i_fin_acct;
   end
 
-  // Free engine queue, popped at any rate
+  // Free engine queues, popped at any rate
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       queue_count_r <= '0;
+      flush_count_r <= '0;
     end else begin
-      queue_count_r <= queue_count_r + FREE_CNT_W'(free_valid) -
+      queue_count_r <= queue_count_r + FREE_CNT_W'(free_valid && !free_flush) -
           FREE_CNT_W'(i_queue_pop && (queue_count_r != '0));
+      flush_count_r <= flush_count_r + FLUSH_CNT_W'(free_valid && free_flush) -
+          FLUSH_CNT_W'(i_flush_pop && (flush_count_r != '0));
     end
   end
 
@@ -104,8 +121,11 @@ module fv_buf_refcnt
   logic      [ PIPE_LAT-1:0]                fin_ready_hist_r;
   logic      [COUNT_LAT-1:0]                zero_valid_r;
   addr_t     [COUNT_LAT-1:0]                zero_cell_r;
+  logic      [COUNT_LAT-1:0]                zero_flush_r;
+  logic      [COUNT_LAT-1:0]                zero_flush_nxt;
 
   logic                                     rel_take;
+  logic                                     rel_flush;
   int                                       rel_port;
   addr_t                                    rel_cell;
   logic                                     zero_now;
@@ -114,16 +134,25 @@ module fv_buf_refcnt
   logic      [COUNT_LAT-1:0]                zero_valid_nxt;
   addr_t     [COUNT_LAT-1:0]                zero_cell_nxt;
 
+  // A sent or flushed release taken in this cycle
   always_comb begin
-    rel_take = 1'b0;
-    rel_port = 0;
+    rel_take  = 1'b0;
+    rel_flush = 1'b0;
+    rel_port  = 0;
+    rel_cell  = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (rel_ready[p] && i_rel_valid[p]) begin
         rel_take = 1'b1;
         rel_port = p;
+        rel_cell = i_rel_cell[p][ADDR_W-1:0];
+      end
+      if (flush_ready[p] && i_flush_valid[p]) begin
+        rel_take  = 1'b1;
+        rel_flush = 1'b1;
+        rel_port  = p;
+        rel_cell  = i_flush_cell[p][ADDR_W-1:0];
       end
     end
-    rel_cell  = i_rel_cell[rel_port][ADDR_W-1:0];
     zero_now  = 1'b0;
     zero_cell = '0;
     if (i_fin_valid && (i_fin_dest == '0)) begin
@@ -135,9 +164,11 @@ module fv_buf_refcnt
     // A release enters one stage later than a finish
     zero_valid_nxt = {zero_valid_r[COUNT_LAT-2:0], zero_now};
     zero_cell_nxt  = {zero_cell_r[COUNT_LAT-2:0], zero_cell};
+    zero_flush_nxt = {zero_flush_r[COUNT_LAT-2:0], 1'b0};
     if (zero_rel_now) begin
       zero_valid_nxt[COUNT_LAT-3] = 1'b1;
       zero_cell_nxt[COUNT_LAT-3]  = rel_cell;
+      zero_flush_nxt[COUNT_LAT-3] = rel_flush;
     end
   end
 
@@ -167,20 +198,26 @@ module fv_buf_refcnt
     if (i_fin_valid) begin
       entry_r[i_fin_cell[ADDR_W-1:0]] <= fin_entry;
     end
-    zero_cell_r <= zero_cell_nxt;
+    zero_cell_r  <= zero_cell_nxt;
+    zero_flush_r <= zero_flush_nxt;
   end
 
   // Callers
   logic  [NUM_PORTS-1:0] rel_wait_r;
   cell_t [NUM_PORTS-1:0] rel_wait_cell_r;
+  logic  [NUM_PORTS-1:0] flush_wait_r;
+  cell_t [NUM_PORTS-1:0] flush_wait_cell_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rel_wait_r <= '0;
+      rel_wait_r   <= '0;
+      flush_wait_r <= '0;
     end else begin
-      rel_wait_r <= i_rel_valid & ~rel_ready;
+      rel_wait_r   <= i_rel_valid & ~rel_ready;
+      flush_wait_r <= i_flush_valid & ~flush_ready;
     end
-    rel_wait_cell_r <= i_rel_cell;
+    rel_wait_cell_r   <= i_rel_cell;
+    flush_wait_cell_r <= i_flush_cell;
   end
 
   always_comb begin
@@ -200,6 +237,15 @@ module fv_buf_refcnt
           assume (live_r[i_rel_cell[p][ADDR_W-1:0]]);
           assume (owed_r[i_rel_cell[p][ADDR_W-1:0]][p]);
         end
+        if (flush_wait_r[p]) begin
+          assume (i_flush_valid[p] && (i_flush_cell[p] == flush_wait_cell_r[p]));
+        end
+        if (i_flush_valid[p]) begin
+          assume (32'(i_flush_cell[p]) < NUM_CELLS);
+          assume (live_r[i_flush_cell[p][ADDR_W-1:0]]);
+          assume (owed_r[i_flush_cell[p][ADDR_W-1:0]][p]);
+          assume (!(i_rel_valid[p] && (i_rel_cell[p] == i_flush_cell[p])));
+        end
       end
     end
   end
@@ -215,7 +261,10 @@ module fv_buf_refcnt
       assert (!free_valid || ((free_entry.cells == entry_r[free_cell[ADDR_W-1:0]].cells) &&
                               (free_entry.acct == entry_r[free_cell[ADDR_W-1:0]].acct)));
       a_queue_room : assert (32'(queue_count_r) <= FREE_DEPTH);
-      a_one_release : assert ($countones(rel_ready) <= 1);
+      a_flush_queue_room : assert (32'(flush_count_r) <= FLUSH_DEPTH);
+      a_one_release : assert ($countones({rel_ready, flush_ready}) <= 1);
+      // The frame goes to the queue of the release that freed it
+      a_free_queue : assert (!free_valid || (free_flush == zero_flush_r[COUNT_LAT-1]));
     end
   end
 

@@ -66,6 +66,8 @@ module tb_buf;
   logic        [NUM_PORTS-1:0] rd_urgent = '0;
   logic        [NUM_PORTS-1:0] rel_valid = '0;
   cell_t       [NUM_PORTS-1:0] rel_cell = '0;
+  logic        [NUM_PORTS-1:0] flush_rel_valid = '0;
+  cell_t       [NUM_PORTS-1:0] flush_rel_cell = '0;
 
   // Responses
   logic        [NUM_PORTS-1:0] cell_rsp_valid;
@@ -82,6 +84,7 @@ module tb_buf;
   logic        [NUM_PORTS-1:0] rd_rsp;
   logic        [WORD_BITS-1:0] rd_data;
   logic        [NUM_PORTS-1:0] rel_ready;
+  logic        [NUM_PORTS-1:0] flush_rel_ready;
   logic                        credit_valid;
   frame_acct_t                 credit;
   logic        [     CELL_W:0] free_cells;
@@ -127,6 +130,9 @@ module tb_buf;
       .i_rel_valid       (rel_valid),
       .o_rel_ready       (rel_ready),
       .i_rel_cell        (rel_cell),
+      .i_flush_rel_valid (flush_rel_valid),
+      .o_flush_rel_ready (flush_rel_ready),
+      .i_flush_rel_cell  (flush_rel_cell),
       .o_credit_valid    (credit_valid),
       .o_credit          (credit),
       .o_free_cells      (free_cells)
@@ -430,7 +436,9 @@ module tb_buf;
   logic [NUM_PORTS-1:0] acc_meta = '0;
   logic [NUM_PORTS-1:0] acc_link = '0;
   logic [NUM_PORTS-1:0] acc_rel = '0;
+  logic [NUM_PORTS-1:0] acc_flush = '0;
   int rel_stalls;
+  int flush_stalls;
   int fin_stalls;
   // Banks that the writes taken in the cycle before surely use now
   logic [NUM_BANKS-1:0] last_write_banks = '0;
@@ -468,7 +476,7 @@ module tb_buf;
       end
     end
     return (wr_valid == '0) && (rd_valid == '0) && (meta_rd_valid == '0) &&
-        (link_rd_valid == '0) && (rel_valid == '0);
+        (link_rd_valid == '0) && (rel_valid == '0) && (flush_rel_valid == '0);
   endfunction
 
   function automatic void drive_fin(input int id, input int count);
@@ -677,8 +685,14 @@ module tb_buf;
             ea_state[d] = EA_RELEASE;
           end
         end
+        // A flushed frame is released on the flush channel
         EA_RELEASE: begin
-          if (!rel_valid[d] && chance(req_pct)) begin
+          if (ea_flush[d]) begin
+            if (!flush_rel_valid[d] && chance(req_pct)) begin
+              flush_rel_valid[d] = 1'b1;
+              flush_rel_cell[d]  = fr_cells[id][0];
+            end
+          end else if (!rel_valid[d] && chance(req_pct)) begin
             rel_valid[d] = 1'b1;
             rel_cell[d]  = fr_cells[id][0];
           end
@@ -814,6 +828,9 @@ module tb_buf;
     check((wr_ready & ~wr_valid) == '0, "write ready without valid");
     check((rd_ready & ~rd_valid) == '0, "read ready without valid");
     check((rel_ready & ~rel_valid) == '0, "release ready without valid");
+    check((flush_rel_ready & ~flush_rel_valid) == '0, "flushed release ready without valid");
+    check($countones({rel_valid & rel_ready, flush_rel_valid & flush_rel_ready}) <= 1,
+          "two releases taken in one cycle");
     read_word = -1;
     read_bank = -1;
     write_banks = '0;
@@ -886,9 +903,19 @@ module tb_buf;
           ea_state[p] = EA_IDLE;
         end
       end
+      if (flush_rel_valid[p] && flush_rel_ready[p]) begin
+        acc_flush[p] = 1'b1;
+        model_release(p, flush_rel_cell[p]);
+        if (agents_on && (ea_state[p] == EA_RELEASE)) begin
+          ea_state[p] = EA_IDLE;
+        end
+      end
     end
     if ((rel_valid != '0) && (rel_ready == '0)) begin
       rel_stalls++;
+    end
+    if ((flush_rel_valid != '0) && (flush_rel_ready == '0)) begin
+      flush_stalls++;
     end
   endfunction
 
@@ -913,11 +940,13 @@ module tb_buf;
     meta_rd_valid &= ~acc_meta;
     link_rd_valid &= ~acc_link;
     rel_valid &= ~acc_rel;
+    flush_rel_valid &= ~acc_flush;
     acc_wr = '0;
     acc_rd = '0;
     acc_meta = '0;
     acc_link = '0;
     acc_rel = '0;
+    acc_flush = '0;
     alloc_valid = 1'b0;
     fin_valid = 1'b0;
     meta_wr_valid = 1'b0;
@@ -991,6 +1020,7 @@ module tb_buf;
     meta_rd_valid = '0;
     link_rd_valid = '0;
     rel_valid = '0;
+    flush_rel_valid = '0;
     end_cycle();
     for (int i = 1; i < n; i++) begin
       begin_cycle();
@@ -2428,6 +2458,108 @@ module tb_buf;
     end_test();
   endtask
 
+  // Nine ports flush frames of twelve cells, which fill the flush queue and
+  // the walks that flushes may hold. Port 0 meanwhile releases one-cell frames
+  // it has sent, each once the one before is credited. Every sent release must
+  // see its ready with no wait, and its frame must be credited long before a
+  // flushed chain could free a walk.
+  localparam int FLUSHED = 36;
+  localparam int SENT = 12;
+  // Count pipeline and free queue (4), the load (1), a held flushed link read
+  // (2), one flushed link step ahead in the round robin (3), the walk's own
+  // step (1 + 2) and the credit flop (1)
+  localparam int SENT_CREDIT_LIMIT = 14;
+  localparam int FLUSH_TEST_LIMIT = 5000;
+
+  task automatic test_sent_release_beside_flushes();
+    int flushed[FLUSHED];
+    int sent[SENT];
+    int next[NUM_PORTS];
+    int done;
+    int raised;
+    int raised_at;
+    int freed_at[SENT];
+    int credit_wait;
+    int waited;
+    int started;
+    start_test("sent_release_beside_flushes");
+    for (int i = 0; i < FLUSHED; i++) begin
+      make_frame(1 + i % (NUM_PORTS - 1), MAX_FRAME_CELLS, 1, 1'b0, 1'(i), 1'b1, flushed[i]);
+    end
+    for (int i = 0; i < SENT; i++) begin
+      make_frame(0, 1, 1, 1'b0, 1'(i), 1'b1, sent[i]);
+      freed_at[i] = -1;
+    end
+    idle(2);
+    started = cyc;
+    flush_stalls = 0;
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      next[p] = p - 1;
+    end
+    done = 0;
+    raised = 0;
+    raised_at = -1;
+    credit_wait = 0;
+    while ((done < FLUSHED) || (raised < SENT) || rel_valid[0]) begin
+      begin_cycle();
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        if (!flush_rel_valid[p] && (next[p] < FLUSHED)) begin
+          flush_rel_valid[p] = 1'b1;
+          flush_rel_cell[p]  = fr_cells[flushed[next[p]]][0];
+        end
+      end
+      // Sent releases start once the flushes are held back
+      if (!rel_valid[0] && (raised < SENT) && (flush_stalls > 20) &&
+          ((raised == 0) || (fr_state[sent[raised-1]] == FR_CREDITED))) begin
+        rel_valid[0] = 1'b1;
+        rel_cell[0]  = fr_cells[sent[raised]][0];
+        raised_at    = cyc;
+        raised++;
+      end
+      end_cycle();
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        if (acc_flush[p]) begin
+          next[p] += NUM_PORTS - 1;
+          done++;
+        end
+      end
+      if (acc_rel[0]) begin
+        waited = cyc - raised_at;
+        check(waited == READY_LAT, $sformatf(
+              "sent release %0d ready %0d cycles after it was raised, beside flushes", raised - 1,
+              waited));
+        freed_at[raised-1] = cyc;
+      end
+      for (int i = 0; i < raised; i++) begin
+        if ((fr_state[sent[i]] == FR_CREDITED) && (freed_at[i] >= 0)) begin
+          credit_wait = (cyc - freed_at[i] > credit_wait) ? cyc - freed_at[i] : credit_wait;
+          freed_at[i] = -1;
+        end
+      end
+      if (cyc - started > FLUSH_TEST_LIMIT) begin
+        fail("releases not all taken");
+        break;
+      end
+    end
+    for (int i = 0; i < SENT; i++) begin
+      wait_credit(sent[i]);
+      if (freed_at[i] >= 0) begin
+        credit_wait = (cyc - freed_at[i] > credit_wait) ? cyc - freed_at[i] : credit_wait;
+      end
+    end
+    for (int i = 0; i < FLUSHED; i++) begin
+      wait_credit(flushed[i]);
+    end
+    idle(4);
+    $display("tb_buf: flushes held back in %0d cycles, sent frame credit at most %0d cycles",
+             flush_stalls, credit_wait);
+    check(flush_stalls > 0, "flushed releases never held back");
+    check(credit_wait <= SENT_CREDIT_LIMIT, $sformatf(
+          "sent frame credited %0d cycles after its release", credit_wait));
+    check_empty();
+    end_test();
+  endtask
+
   // Dropped long frames finished back to back through the pipeline
   task automatic test_finish_burst();
     int ids[40];
@@ -2594,6 +2726,7 @@ module tb_buf;
     test_link_collision();
     test_bank_alternation();
     test_release_burst();
+    test_sent_release_beside_flushes();
     test_finish_burst();
     test_fresh_then_reuse();
     test_random("random_light", 20000, 10, 12, 80);
