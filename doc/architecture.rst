@@ -114,12 +114,14 @@ Path of a frame
    its last word. Every read of a lossless frame is lossless, and a read
    turns urgent when a 1 Gb/s MAC would soon need its word (see Egress read
    priority). The last word of a frame is read only when its release has
-   room in an eight-entry FIFO in the reader. The free engine returns a chain
-   one cell every three cycles, so when ten ports end long frames together
-   their releases can wait about a hundred cycles. A two-entry FIFO then held
-   back the last word of the short frames sent meanwhile, and the MAC saw a
-   gap inside the frame. The last release brings the count to zero and the free
-   engine walks the chain back onto the free lists.
+   room in an eight-entry FIFO (``kf_egr_release``). The free engine returns
+   a chain one cell every three cycles, so when ten ports end long frames
+   together their releases can wait about a hundred cycles, and the FIFO
+   covers the short frames sent meanwhile. A port with ``TX_EN`` clear reads
+   only the metadata of the frames it takes and puts each into a flush FIFO
+   of two entries at once, from which it is released on a channel of its
+   own (see Flushed releases). The last release brings the count to zero and
+   the free engine walks the chain back onto the free lists.
 
 Own post waits
 ~~~~~~~~~~~~~~
@@ -421,12 +423,12 @@ Buffer manager timing
 ----------------------
 
 Every request port of ``kf_buf_mgr`` (word writes, word reads, metadata
-reads, link reads and releases) takes its valid and request into a flop, and
-the arbiters pick among these flops. Ready is the pick, delayed by one more
-flop. No ready or response of the unit depends on an input of the same cycle,
-and an input passes at most a few gates before its first flop, because the
-unit is placed on a die of 4.2 mm and its ports see long wires. A requester
-still holds valid and request until ready. The write data is the exception:
+reads, link reads, releases and flushed releases) takes its valid and request
+into a flop, and the arbiters pick among these flops. Ready is the pick,
+delayed by one more flop. No ready or response of the unit depends on an
+input of the same cycle, and an input passes at most a few gates before its
+first flop, because the unit is placed on a die of 4.2 mm and its ports see
+long wires. A requester still holds valid and request until ready. The write data is the exception:
 only the word address and class wait in a flop. The write grants and the bank
 requests are held one more cycle in flops, and the data is taken from the
 port in that cycle, which is the cycle of its ready. Each bank has its own
@@ -469,8 +471,8 @@ testbench holds the RTL to.
 
    * - Input
      - Answer or effect
-   * - Word, metadata, link or release request raised in cycle t, with
-       nothing ahead of it
+   * - Word, metadata, link, release or flushed release request raised in
+       cycle t, with nothing ahead of it
      - Picked in t + 1, ``ready`` in t + 2
    * - Next request of the same port after a ready in cycle r
      - Raised in r + 1 at the earliest, so a port gets at most one transfer
@@ -507,7 +509,8 @@ testbench holds the RTL to.
    * - Metadata write, or allocation grant that writes a link, in cycle t
      - Seen by every read of that cell with ``ready`` in t + 1 or later
    * - Release with ``ready`` in cycle r that leaves the count at zero
-     - The frame is queued for the free engine in r + 2
+     - The frame is queued for the free engine in r + 2, in the flush queue
+       when the release is a flushed one
    * - Allocation grant (``i_alloc_valid``) in cycle t
      - ``o_cell_rsp_valid`` in t + 1, as before
    * - Finish (``i_fin_valid``) in cycle t
@@ -680,15 +683,18 @@ the select of the kept bank and the lane and spill selects into the held
 flags. No cycle of a read or write changes.
 
 The reference counts take a release only in a cycle in which no finish
-leaves the finish flop. The free lists decide their refill read and bypass
-for both outcomes of an allocation pop, and the pop only selects one, which
+leaves the finish flop, and a flushed release only in a cycle in which
+neither a finish nor a release is taken. The free lists decide their refill
+read and bypass for both outcomes of an allocation pop, and the pop only selects one, which
 keeps ``i_alloc`` off the adders in front of the RAM queue pointers without
 changing any cycle.
 
 A port gets one transfer every three cycles, 85 bits a cycle for words
 against the 32 bits a cycle of its AXI4-Stream interface. The free engine
 reads links through the same flops, so a chain returns one cell every three
-cycles, and frames of one cell one per cycle. Ten ports at 1 Gb/s need at
+cycles, and frames of one cell one per cycle. Its walks take turns in round
+robin, one step per turn, and the turn moves on at the pick even when the
+step is a link read that waits for its ready. Ten ports at 1 Gb/s need at
 most 0.20 cells a cycle, with 129-byte frames (two cells every 153 byte
 times on each port).
 
@@ -699,6 +705,39 @@ in a cycle without one, so their count writes never meet on the RAM's write
 port. The update stage forwards the last three writes, which the RAM read
 could not see yet. Releases of one frame in adjacent cycles therefore each
 take the count one lower, and exactly one of them frees the frame.
+
+Flushed releases
+~~~~~~~~~~~~~~~~
+
+A port with ``TX_EN`` clear can take a frame every few cycles, and a queue
+left behind by a link that went down often holds long frames. Flushes can
+therefore free chains much faster than the free engine returns them. A
+1,518-byte frame has twelve cells, eleven link reads of three cycles each.
+If flushed frames shared the free queue and the walks with sent frames, a
+release of a sent frame would wait behind them, and once eight of a port's
+releases waited, its reader would hold a started frame before its last word.
+Flushed releases therefore take a path of their own at every stage:
+
+* The egress reader passes a flushed frame from the pending slot to the
+  two-entry flush FIFO of ``kf_egr_release`` as soon as its metadata is in,
+  and it takes a frame with ``TX_EN`` clear only while that FIFO has room.
+  The pending slot never waits for a release, so a port enabled again picks
+  its next frame at once.
+* ``kf_buf_mgr`` takes flushed releases through request flops of their own
+  (``i_flush_rel_valid``, ``o_flush_rel_ready``, ``i_flush_rel_cell``), with
+  the timing of the release port.
+* The count pipeline takes a flushed release only in a cycle that no finish
+  and no release of a sent frame uses. A frame that a flushed release frees
+  goes to a four-entry flush queue of the free engine, and a flushed release
+  is taken only while that queue has room after every flushed release in
+  flight. The room for finishes and sent releases counts only the free queue
+  and the operations in flight that may push into it.
+* The free engine loads a walk from the flush queue only when the free queue
+  is empty, and flushed frames hold at most two of its four walks.
+
+A flush is slower for it, because it uses only the cycles and walks that
+sent frames leave. The specification gives no bound on how long a flush
+takes, and a flushed frame counts as passed once it is taken.
 
 Egress read priority
 --------------------
@@ -869,6 +908,26 @@ write per cycle. Ten ports of 64-byte frames bring 0.19 descriptors per cycle
 into a pipeline that takes one per cycle. The interlinks need at most 3
 million lookups a second and own-frame posts 1.5 million more, against 40
 million table operations a second.
+
+Flushed releases never take the count pipeline or room in the free queue from
+a release of a sent frame, so at the count pipeline they add no cycle to it.
+What a flush can still take is walks. With flushed frames in two walks, a walk
+of a sent frame still waits for at most one step of each other walk, as it
+does without flushes, and a sent frame of one cell is credited about 11
+cycles after the ready of its release. The two walks left return such frames
+at about 0.2 a cycle, against 0.19 a cycle of 64-byte frames from ten 1 Gb/s
+ports (0.17 from nine, since a flushing port sends nothing), and frames of
+1,518 bytes at one per 66 cycles (two of every four link steps), against one
+per 98 cycles. Both rates are above what sent frames need, so in steady
+traffic the free queue does not build up. When several sent long frames end together during a flush, they
+drain at half the rate of four walks, and their releases can wait up to about
+twice as long as the hundred cycles without a flush, which the reader's
+eight-entry release FIFO covers for frames of 60 bytes and more at 1 Gb/s
+(430 cycles). The unit test ``sent_release_beside_flushes`` of ``tb_buf``
+(``make unit``) holds the first part: while nine ports flush 1,518-byte
+frames and fill the flush queue and both walks, every release of a one-cell
+frame from port 0 is ready two cycles after it is raised, and the frame is
+credited at most 11 cycles later, against a limit of 14.
 
 ``kf_sched`` makes one pass of the round robin per cycle and only once the pick
 window is open, so the passes that only add quanta delay the take. The
