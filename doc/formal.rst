@@ -216,7 +216,8 @@ depth than Yices in the same time on these harnesses. The depth counts cycles fr
 the first cycle of reset. The cover tasks show how deep the interesting cases
 lie: with 4 or 8 cells the first credit comes in cycle 14 and the first cell
 used a second time in cycle 15, so the runs of the cell group cover whole
-frame lives with reuse.
+frame lives with reuse. A frame freed by a flushed release reaches the free
+engine in cycle 10 and is credited in cycle 15.
 
 .. list-table::
    :header-rows: 1
