@@ -218,7 +218,20 @@ Test plan
        banks and, with single-cell frames sent ahead of every round, all in
        bank 0 or all in bank 1. The ports do not show a cell's bank, so the
        test works it out from the allocation rule (port p starts on bank
-       p mod 2, and its cells alternate) and checks every round against it
+       p mod 2, and its cells alternate) and checks every round against it.
+       The same rounds run with 129- and 257-byte frames, whose last beat
+       holds the one byte of a new cell, at ``mac`` ingress pacing and at
+       the full AXI rate, split and in one bank, with every egress MAC
+       taking a beat every cycle. The free engine returns a chain one cell
+       every three cycles, so those rounds wait that long for the last
+       round's cells before the buffer is read
+   * - ``test_open_cell.py``
+     - target 4 with the collisions of ``test_targets.py`` (split and one
+       bank) and the twin collision of ``test_latency_random.py`` repeated
+       with 129- and 257-byte GOOSE frames, whose last byte opens a new
+       cell, at ``mac`` ingress pacing and at the full AXI rate. The busy
+       ports get a longer backlog, so they still send when the longer frames
+       are in, and the eligibility check at the busy ports applies as there
    * - ``test_load_span.py``
      - target 4 at the edge of the specification's load: seven ports at the
        full AXI rate both ways with GOOSE frames to the other three, and

@@ -7,19 +7,21 @@ import pytest
 
 import kf_regmap as rm
 from conftest import PACINGS, Miss, mac_span
-from test_targets import (COLLISION_SIZE, LATENCY_LIMIT, figure, first_cell_banks, goose_like,
-                          steer_banks)
+from test_targets import (COLLISION_SIZE, LATENCY_LIMIT, cells, figure, first_cell_banks,
+                          goose_like, steer_banks)
 
 SEEDS = {"line": 0xB10, "full": 0xB20, "mac": 0xB30}
 ROUNDS = 200
 TAG = 0xB00
 STEER_TAG = 0xB40
-BEATS = -(-COLLISION_SIZE // 4)
 # Cycles without an egress beat after a round, then a random gap ahead of the next one.
 # Every egress line is free again by then, so a MAC takes a first beat in the cycle it is
 # valid, and the logged first beat gives the latency.
 QUIET = 60
 GAP = range(0, 100)
+# The free engine returns a chain one cell every three cycles after the first, so the
+# cells of a round of longer frames come back that much later
+FREE_CYCLES = 3
 
 
 def derangement(rng):
@@ -31,12 +33,14 @@ def derangement(rng):
             return dests
 
 
-def ten_idle_ports(bench, pacing, bank=None):
+def ten_idle_ports(bench, pacing, bank=None, size=COLLISION_SIZE, egress=None):
     # With bank set, frames sent ahead of every round put the first cells of all ten GOOSE
-    # frames in that bank. Otherwise port p starts round r in bank (p + r) mod 2, five
-    # frames in each bank.
+    # frames in that bank. Otherwise port p starts round r in bank (p + r c) mod 2 for
+    # frames of c cells, five frames in each bank. egress overrides the pacing's egress MACs.
     rng = random.Random(SEEDS[pacing])
-    ingress, egress = PACINGS[pacing]
+    ingress, paced_egress = PACINGS[pacing]
+    egress = egress or paced_egress
+    beats = -(-size // 4)
     bench.pace_all(ingress)
     for port in range(rm.NUM_PORTS):
         bench.stim.ready(port, egress)
@@ -49,13 +53,14 @@ def ten_idle_ports(bench, pacing, bank=None):
             steer_banks(bench, {}, bank, STEER_TAG)
             bench.sync()
             bench.drain(QUIET)
+        bench.wait(FREE_CYCLES * rm.NUM_PORTS * (cells(size) - 1))
         bench.rd(rm.STATUS)
         bench.wait(rng.choice(GAP))
         dests = derangement(rng)
         sent = {}
         for port, dest in enumerate(dests):
             index = len(bench.stim.frames[port])
-            data = goose_like(COLLISION_SIZE, port, number, TAG)
+            data = goose_like(size, port, number, TAG)
             bench.tx(port, data, 1 << dest)
             sent[port] = (index, dest, data)
         rounds.append(sent)
@@ -100,9 +105,9 @@ def ten_idle_ports(bench, pacing, bank=None):
         if round_banks != wanted:
             bench.problems.append(f"round {number}: first cells per bank {dict(round_banks)}, "
                                   f"wanted {dict(wanted)}")
-        if pacing == "full" and end != first + BEATS - 1:
-            bench.problems.append(f"round {number}: {BEATS} beats took {end - first + 1} cycles")
-        if pacing == "mac" and end - first not in mac_span(COLLISION_SIZE):
+        if pacing == "full" and end != first + beats - 1:
+            bench.problems.append(f"round {number}: {beats} beats took {end - first + 1} cycles")
+        if pacing == "mac" and end - first not in mac_span(size):
             bench.problems.append(f"round {number}: last beat {end - first} cycles after the "
                                   f"first at byte pacing")
 
@@ -127,6 +132,8 @@ def ten_idle_ports(bench, pacing, bank=None):
                                            f"out at {departure.first}: {latency} cycles, "
                                            f"limit {LATENCY_LIMIT}"))
     name = pacing if bank is None else f"bank{bank}_{pacing}"
+    if size != COLLISION_SIZE:
+        name = f"{size}_{name}"
     figure(f"target4_ten_idle_{name}_max", worst[0], "cycles")
     figure(f"target4_ten_idle_{name}_min", least, "cycles")
     figure(f"target4_ten_idle_{name}_max_at", worst[1], "(round, source, port)")
@@ -143,3 +150,22 @@ def test_ten_idle_ports(bench, pacing):
 @pytest.mark.parametrize("pacing", PACINGS)
 def test_ten_idle_ports_one_bank(bench, pacing, bank):
     ten_idle_ports(bench, pacing, bank)
+
+
+# The last beat of a 129- or 257-byte frame holds one byte, the first of a new cell. Every
+# egress MAC takes a beat every cycle.
+OPEN_CELL_SIZES = (129, 257)
+OPEN_CELL_PACINGS = ("mac", "full")
+
+
+@pytest.mark.parametrize("size", OPEN_CELL_SIZES)
+@pytest.mark.parametrize("pacing", OPEN_CELL_PACINGS)
+def test_ten_idle_ports_open_cell(bench, pacing, size):
+    ten_idle_ports(bench, pacing, size=size, egress="on")
+
+
+@pytest.mark.parametrize("bank", [0, 1], ids=["bank0", "bank1"])
+@pytest.mark.parametrize("size", OPEN_CELL_SIZES)
+@pytest.mark.parametrize("pacing", OPEN_CELL_PACINGS)
+def test_ten_idle_ports_open_cell_one_bank(bench, pacing, size, bank):
+    ten_idle_ports(bench, pacing, bank, size, "on")

@@ -661,9 +661,10 @@ TWIN = "twin"
 
 
 def lock_step_round(builder, number, wait, case, bank, busy=LOCK_STEP_BUSY,
-                    idle=LOCK_STEP_IDLE, backlog=LOCK_STEP_BACKLOG):
+                    idle=LOCK_STEP_IDLE, backlog=LOCK_STEP_BACKLOG, size=COLLISION_SIZE):
     """case maps a sender to its best-effort frames as (size, port) and the port of its
-    lossless frame, TWIN for the two interlinks sending copies of one frame to port 0."""
+    lossless frame of size bytes, TWIN for the two interlinks sending copies of one frame to
+    port 0. bank is that of the lossless frames' first cells."""
     bench = builder.bench
     for port in busy:
         bench.stim.ready(port, "off")
@@ -675,11 +676,11 @@ def lock_step_round(builder, number, wait, case, bank, busy=LOCK_STEP_BUSY,
             data = frames.plain(COLLISION_SIZE, feeder, builder.next_number(), tag=0x9B0)
             builder.send(Sending(feeder, data, 1 << port))
 
-    # One single-cell frame from every sender whose lossless frame would otherwise end in
+    # One single-cell frame from every sender whose lossless frame would otherwise start in
     # the other bank
     for port, (ahead, _) in case.items():
-        last = port + builder.taken[port] + sum(cells(size) for size, _ in ahead)
-        if last % 2 != bank:
+        first = port + builder.taken[port] + sum(cells(ahead_size) for ahead_size, _ in ahead)
+        if first % 2 != bank:
             sink = next(other for other in busy if other != port)
             data = frames.plain(COLLISION_SIZE, port, builder.next_number(), tag=0x9A0)
             builder.send(Sending(port, data, 1 << sink))
@@ -690,27 +691,29 @@ def lock_step_round(builder, number, wait, case, bank, busy=LOCK_STEP_BUSY,
     if wait:
         bench.wait(wait)
 
+    # The plans give the bank of the last cell
+    last_bank = (bank + cells(size) - 1) % 2
     twin = [port for port, (_, dest) in case.items() if dest == TWIN]
     plans = []
     if twin:
         # A PRP copy is padded to 66 bytes and may end a cycle after the others
-        copies, marker = builder.twin_frames(COLLISION_SIZE, builder.mode)
-        before = [size for size, _ in case[twin[0]][0]]
+        copies, marker = builder.twin_frames(size, builder.mode)
+        before = [ahead_size for ahead_size, _ in case[twin[0]][0]]
         offset = (last_beat_cycle(before, len(copies[0]), builder.pacing)
-                  - last_beat_cycle(before, COLLISION_SIZE, builder.pacing))
-        plans.append(Lossless(marker, twin, [0], len(copies[0]), "twin", bank, offset))
+                  - last_beat_cycle(before, size, builder.pacing))
+        plans.append(Lossless(marker, twin, [0], len(copies[0]), "twin", last_bank, offset))
     for port in sorted(case):
         ahead, dest = case[port]
-        for size, sink in ahead:
-            data = frames.plain(size, port, builder.next_number(), tag=0x9C0)
+        for ahead_size, sink in ahead:
+            data = frames.plain(ahead_size, port, builder.next_number(), tag=0x9C0)
             builder.send(Sending(port, data, 1 << sink))
         if dest == TWIN:
             data = copies[twin.index(port)]
             plan = plans[0]
             mask = 1
         else:
-            data, marker = builder.lossless_frame(port, COLLISION_SIZE, "goose")
-            plan = Lossless(marker, [port], [dest], COLLISION_SIZE, "goose", bank)
+            data, marker = builder.lossless_frame(port, size, "goose")
+            plan = Lossless(marker, [port], [dest], size, "goose", last_bank)
             plans.append(plan)
             mask = 1 << dest
         plan.indices.append((port, builder.send(Sending(port, data, mask))))
@@ -800,18 +803,26 @@ def collision_case(source):
     raise AssertionError(f"no destinations for source {source}")
 
 
-@pytest.mark.parametrize("mode,first_bank", [("prp", 1), ("hsr", 0)])
-@pytest.mark.parametrize("pacing", LOCK_STEP_PACINGS)
-def test_idle_port_pick_collision_twin(bench, pacing, mode, first_bank):
+def pick_collision_twin(bench, pacing, mode, first_bank, size=COLLISION_SIZE):
     rounds = [(COLLISION_START + offset, collision_case(5), (first_bank + number) % 2)
               for number, offset in enumerate(COLLISION_OFFSETS)]
     builder = lock_step_run(bench, TWIN_MODES[mode], rounds, pacing,
-                            busy=tuple(range(2, rm.NUM_PORTS)), idle=(0, 1))
-    check_rounds(bench, builder,
-                 lock_step_name(f"pick_collision_twin_{mode}_bank{first_bank}", pacing),
-                 eligible=True)
+                            busy=tuple(range(2, rm.NUM_PORTS)), idle=(0, 1), size=size)
+    name = f"pick_collision_twin_{mode}_bank{first_bank}"
+    if size != COLLISION_SIZE:
+        name += f"_{size}"
+    check_rounds(bench, builder, lock_step_name(name, pacing), eligible=True)
     check_drop_dup(bench, builder)
     bench.finish()
+
+
+TWIN_BANKS = [("prp", 1), ("hsr", 0)]
+
+
+@pytest.mark.parametrize("mode,first_bank", TWIN_BANKS)
+@pytest.mark.parametrize("pacing", LOCK_STEP_PACINGS)
+def test_idle_port_pick_collision_twin(bench, pacing, mode, first_bank):
+    pick_collision_twin(bench, pacing, mode, first_bank)
 
 
 # A lossless frame taken by a busy port reads its words as best effort. Eight idle ports

@@ -556,13 +556,22 @@ def first_cell_banks(bench):
     return banks
 
 
-def steer_banks(bench, feeders, first_bank, tag):
+def collision_backlog(size):
+    """Backlog frames of each busy port, enough that the busy ports still send when GOOSE
+    frames of size bytes are in at 1 Gb/s. The count is even, so in each collision round
+    every port moves on by the cells of its GOOSE frame alone."""
+    extra = line_cycles(size) - line_cycles(COLLISION_SIZE)
+    return COLLISION_BACKLOG + 2 * -(-extra // (2 * COLLISION_PERIOD))
+
+
+def steer_banks(bench, feeders, first_bank, tag, backlog=COLLISION_BACKLOG):
     """Send one single-cell frame from every port whose next GOOSE frame would otherwise
     start in the other bank, counting the cells of the frames queued on the port so far and
     a feeder's backlog of the first collision round. Valid only while every queued frame
-    takes all its cells. In the collision rounds a port takes an odd number of cells, so
-    afterwards all ten GOOSE frames of a round start in one bank, and the bank alternates."""
-    backlog_cells = COLLISION_BACKLOG * cells(COLLISION_SIZE)
+    takes all its cells. In the collision rounds every port takes the same number of cells
+    beside an even backlog, so afterwards all ten GOOSE frames of a round start in one bank,
+    which alternates when the GOOSE frames have an odd number of cells."""
+    backlog_cells = backlog * cells(COLLISION_SIZE)
     for port in range(rm.NUM_PORTS):
         queued = bench.stim.frames[port]
         before = sum(cells(len(frame.data)) for frame in queued)
@@ -573,28 +582,29 @@ def steer_banks(bench, feeders, first_bank, tag):
             bench.tx(port, data, 1 << (2 if port == 0 else 0))
 
 
-def pick_collision(bench, source, first_bank=None, pacing="line"):
-    # Ten 65-byte GOOSE frames end in one cycle, the one from source to idle port 1. Ports 2
-    # to 9 drain a best-effort backlog of 65-byte frames at the line, started in one cycle,
-    # so they pick their next frames together. Each round moves the GOOSE frames by one
-    # cycle against those picks. With first_bank set, frames sent ahead of the rounds put
-    # the first cells of all ten GOOSE frames of a round in one bank. The pacing sets only
-    # the ingress MACs.
+def pick_collision(bench, source, first_bank=None, pacing="line", size=COLLISION_SIZE):
+    # Ten GOOSE frames of size bytes end in one cycle, the one from source to idle port 1.
+    # Ports 2 to 9 drain a best-effort backlog of 65-byte frames at the line, started in one
+    # cycle, so they pick their next frames together. Each round moves the GOOSE frames by
+    # one cycle against those picks. With first_bank set, frames sent ahead of the rounds
+    # put the first cells of all ten GOOSE frames of a round in one bank. The pacing sets
+    # only the ingress MACs.
     destinations = collision_destinations(source)
     feeders = {port: (port + 1) % rm.NUM_PORTS for port in COLLISION_BUSY}
+    backlog_frames = collision_backlog(size)
     rounds = []
     bench.pace_all(PACINGS[pacing][0])
     if first_bank is not None:
-        steer_banks(bench, feeders, first_bank, 0x6C0 + source)
+        steer_banks(bench, feeders, first_bank, 0x6C0 + source, backlog_frames)
         bench.sync()
     bench.wait(400)
     for number, offset in enumerate(COLLISION_OFFSETS):
         for port in COLLISION_BUSY:
             bench.stim.ready(port, "off")
         backlog = {}
-        for index in range(COLLISION_BACKLOG):
+        for index in range(backlog_frames):
             for port, feeder in feeders.items():
-                data = frames.plain(COLLISION_SIZE, feeder, number * COLLISION_BACKLOG + index,
+                data = frames.plain(COLLISION_SIZE, feeder, number * backlog_frames + index,
                                     tag=0x600 + source)
                 bench.tx(feeder, data, 1 << port)
                 backlog[data] = (port, index)
@@ -608,7 +618,7 @@ def pick_collision(bench, source, first_bank=None, pacing="line"):
         lossless = {}
         for sender, port in destinations.items():
             index = len(bench.stim.frames[sender])
-            data = goose_like(COLLISION_SIZE, sender, number, 0x680 + source)
+            data = goose_like(size, sender, number, 0x680 + source)
             bench.tx(sender, data, 1 << port)
             lossless[data] = (sender, index, port)
         rounds.append((offset, backlog, lossless))
@@ -647,9 +657,10 @@ def pick_collision(bench, source, first_bank=None, pacing="line"):
 
         # First cells in one bank, or split over both
         round_banks = {banks[(sender, index)] for sender, index, _ in lossless.values()}
-        if first_bank is not None and round_banks != {(first_bank + number) % 2}:
+        round_bank = None if first_bank is None else (first_bank + number * cells(size)) % 2
+        if first_bank is not None and round_banks != {round_bank}:
             bench.problems.append(f"offset {offset}: GOOSE first cells in banks {round_banks}, "
-                                  f"not all in bank {(first_bank + number) % 2}")
+                                  f"not all in bank {round_bank}")
         if first_bank is None and round_banks != {0, 1}:
             bench.problems.append(f"offset {offset}: GOOSE first cells all in bank {round_banks}")
         used |= round_banks
@@ -682,8 +693,8 @@ def pick_collision(bench, source, first_bank=None, pacing="line"):
                 worst[kind] = (latency, offset)
             if latency > limit:
                 bench.problems.append(Miss("latency", f"offset {offset}: GOOSE {sender}->{port} "
-                                           f"left {latency} cycles after its last byte in, "
-                                           f"limit {limit}"))
+                                           f"in at {end}, out at {departure[data].first}: "
+                                           f"{latency} cycles, limit {limit}"))
 
             # The GOOSE frame is eligible by end + 31, so a busy port whose pick window opens
             # later must take it next
@@ -704,6 +715,8 @@ def pick_collision(bench, source, first_bank=None, pacing="line"):
         bench.problems.append("port 1 sent frames other than the GOOSE frames")
 
     name = "pick_collision" if first_bank is None else f"pick_collision_one_bank{first_bank}"
+    if size != COLLISION_SIZE:
+        name += f"_{size}"
     if pacing != "line":
         name += f"_{pacing}"
     for kind, (latency, offset) in worst.items():
