@@ -272,7 +272,11 @@ Test plan
        frame to port 0 with ``tvalid`` checked in every cycle of every
        frame, and a 60-byte stripped GOOSE frame taken right after its
        port flushed eight frames while the free engine is behind. Each
-       finds from the logged beats and counters that it reached its case
+       finds from the logged beats and counters that it reached its case.
+       The held case at ``mac`` pacing also runs in four sweeps on fixed
+       seeds, with X of 64 and 65 bytes in turn, the busy ports' backlog in
+       random best-effort classes and the writers starting 0 to 50 cycles
+       after X
    * - ``test_flush.py``
      - egress ports that flush their queues with ``TX_EN`` clear. Ports 1
        to 8 hold ten 1,518-byte frames each behind pause and flush them

@@ -11,6 +11,7 @@ import pytest
 import frames
 import kf_regmap as rm
 from conftest import Miss
+from test_latency_random import BEST_EFFORT_PRIOS
 from test_load_span import LOAD_WINDOW, LOAD_WORDS, SHARE, beat_shares, ingress_beats
 from test_mixed_rate import line_walk
 from test_read_review import Sender, check_banks, gaps, sweep
@@ -266,10 +267,11 @@ def line_egress(bench, pacing):
 # they wait. Idle port 0 takes X, whose edit strips tags, swept over those takes.
 
 def busy_rounds(bench, sender, backlog_size, backlog_kind, offsets, queue_round,
-                aligned=False):
+                aligned=False, rng=None):
     """Rounds in which the nine busy ports start a backlog in one cycle and queue_round
     queues the round's lossless frames after the given delay, as (port, index, data, dest).
-    offsets holds the delay and a shift of the round's start by a cycle.
+    offsets holds the delay and a shift of the round's start by a cycle. A mixed backlog
+    carries VLAN tags with best-effort priorities drawn from rng.
     With aligned set, single-cell frames to port 0 first put every feeder's next first cell
     in bank 0. Returns (offset, backlog, lossless) per round."""
     bench.wait(400)
@@ -285,6 +287,9 @@ def busy_rounds(bench, sender, backlog_size, backlog_kind, offsets, queue_round,
                 count = number * BACKLOG_FRAMES + index
                 if backlog_kind == "lossless":
                     data = goose_like(backlog_size, feeder, count, 0xE00)
+                elif backlog_kind == "mixed":
+                    vlan = (rng.choice(BEST_EFFORT_PRIOS), rng.randint(1, 4094))
+                    data = frames.plain(backlog_size, feeder, count, tag=0xE00, vlan=vlan)
                 else:
                     data = frames.plain(backlog_size, feeder, count, tag=0xE00)
                 sender.tx(feeder, data, 1 << port)
@@ -403,23 +408,24 @@ FLOODS = {"flood": FLOOD, "held": HELD_FLOOD, "held65": HELD_FLOOD}
 X_SIZES = {"held": 64, "held65": 65}
 
 
-@pytest.mark.parametrize("strip,backlog_kind,pacing,flood", STRIP_START_RUNS)
-def test_strip_start_nine_busy(bench, strip, backlog_kind, pacing, flood):
+def strip_start_nine_busy(bench, strip, backlog_kind, pacing, flood, name, x_size, lead,
+                          rng=None):
+    """The rounds of test_strip_start_nine_busy. x_size(number) gives the size of X and
+    lead(number) the cycles from X's start to the writers' start in round number."""
     sender = Sender(bench)
     line_egress(bench, pacing)
     writers = FLOODS.get(flood, {})
     for port in writers:
         bench.pace(port, "full")
     bench.port_cfg(X_PORT, rm.PORT_CTRL, x_ctrl(strip))
-    x_size = X_SIZES.get(flood, STRIP_START_SIZE)
     flood_size = FLOOD_SIZE if flood == "flood" else HELD_FLOOD_SIZE
 
     def queue_round(number, delay):
         bench.wait(94 + delay)
-        data = x_frame(strip, x_size, number, 0xE10)
+        data = x_frame(strip, x_size(number), number, 0xE10)
         lossless = [(X_SOURCE, sender.tx(X_SOURCE, data, 1 << X_PORT), data, X_PORT)]
         if writers:
-            bench.wait(FLOOD_LEAD if flood == "flood" else number * 7 % 51)
+            bench.wait(lead(number))
             for count in range(FLOOD_FRAMES):
                 for port, dest in writers.items():
                     sender.tx(port, goose_like(flood_size, port, number * FLOOD_FRAMES + count,
@@ -431,8 +437,7 @@ def test_strip_start_nine_busy(bench, strip, backlog_kind, pacing, flood):
     offsets = [(offset, shift) for shift in (0, 1)
                for offset in sweep(line_cycles(STRIP_START_BACKLOG))]
     rounds = busy_rounds(bench, sender, STRIP_START_BACKLOG, backlog_kind, offsets,
-                         queue_round, aligned=True)
-    name = f"continuity_strip_start_{strip}_{backlog_kind}_{pacing}_{flood}"
+                         queue_round, aligned=True, rng=rng)
     check_busy(bench, rounds)
     check_aligned(bench, rounds, writers if flood != "flood" else ())
 
@@ -451,6 +456,33 @@ def test_strip_start_nine_busy(bench, strip, backlog_kind, pacing, flood):
     continuity(bench, name, len(rounds) * (1 + BACKLOG_FRAMES * len(BUSY)), load)
     figure(f"{name}_rounds", len(rounds), "rounds")
     bench.finish()
+
+
+@pytest.mark.parametrize("strip,backlog_kind,pacing,flood", STRIP_START_RUNS)
+def test_strip_start_nine_busy(bench, strip, backlog_kind, pacing, flood):
+    x_size = X_SIZES.get(flood, STRIP_START_SIZE)
+    strip_start_nine_busy(bench, strip, backlog_kind, pacing, flood,
+                          f"continuity_strip_start_{strip}_{backlog_kind}_{pacing}_{flood}",
+                          lambda number: x_size,
+                          lambda number: FLOOD_LEAD if flood == "flood" else number * 7 % 51)
+
+
+# The held case at mac pacing with X of 64 and 65 bytes in turn, the busy ports' backlog in
+# random best-effort classes and the writers 0 to 50 cycles after X, at random. Each run
+# sweeps X over a pick period twice on its own seed. Two runs start with 64 bytes and two
+# with 65, so every offset of each sweep meets both sizes.
+HELD_MIXED_RUNS = [pytest.param(seed, first, id=f"{seed:x}")
+                   for seed, first in ((0xF00, 0), (0xF01, 1), (0xF02, 0), (0xF09, 1))]
+HELD_LEADS = range(0, 51)
+
+
+@pytest.mark.parametrize("seed,first", HELD_MIXED_RUNS)
+def test_strip_held_mixed_classes(bench, seed, first):
+    rng = random.Random(seed)
+    strip_start_nine_busy(bench, "both", "mixed", "mac", "held",
+                          f"continuity_strip_held_mixed_{seed:x}",
+                          lambda number: X_SIZES["held"] + (number + first) % 2,
+                          lambda number: rng.choice(HELD_LEADS), rng)
 
 
 # X strips a VLAN and an HSR tag, three beats, so its word 1 read is due as soon as it is
