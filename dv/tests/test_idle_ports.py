@@ -7,6 +7,7 @@ import pytest
 
 import kf_regmap as rm
 from conftest import PACINGS, Miss, mac_span
+from test_continuity import offered_load
 from test_targets import (COLLISION_SIZE, LATENCY_LIMIT, cells, figure, first_cell_banks,
                           goose_like, steer_banks)
 
@@ -158,9 +159,22 @@ OPEN_CELL_SIZES = (129, 257)
 OPEN_CELL_PACINGS = ("mac", "full")
 
 
+def within_load(bench, name, pacing):
+    """Count the words the ports ask for in every 64-cycle window before the checks, which
+    fail a run outside the load of the latency bounds."""
+    finish = bench.finish
+
+    def counted(*args, **kwargs):
+        offered_load(bench, name, {port: PACINGS[pacing][0] for port in range(rm.NUM_PORTS)})
+        finish(*args, **kwargs)
+
+    bench.finish = counted
+
+
 @pytest.mark.parametrize("size", OPEN_CELL_SIZES)
 @pytest.mark.parametrize("pacing", OPEN_CELL_PACINGS)
 def test_ten_idle_ports_open_cell(bench, pacing, size):
+    within_load(bench, f"target4_ten_idle_{size}_{pacing}", pacing)
     ten_idle_ports(bench, pacing, size=size, egress="on")
 
 
@@ -168,4 +182,5 @@ def test_ten_idle_ports_open_cell(bench, pacing, size):
 @pytest.mark.parametrize("size", OPEN_CELL_SIZES)
 @pytest.mark.parametrize("pacing", OPEN_CELL_PACINGS)
 def test_ten_idle_ports_open_cell_one_bank(bench, pacing, size, bank):
+    within_load(bench, f"target4_ten_idle_{size}_bank{bank}_{pacing}", pacing)
     ten_idle_ports(bench, pacing, bank, size, "on")
