@@ -227,11 +227,14 @@ Test plan
        round's cells before the buffer is read
    * - ``test_open_cell.py``
      - target 4 with the collisions of ``test_targets.py`` (split and one
-       bank) and the twin collision of ``test_latency_random.py`` repeated
-       with 129- and 257-byte GOOSE frames, whose last byte opens a new
-       cell, at ``mac`` ingress pacing and at the full AXI rate. The busy
-       ports get a longer backlog, so they still send when the longer frames
-       are in, and the eligibility check at the busy ports applies as there
+       bank, sources 0, 5 and 9) and the twin collision of
+       ``test_latency_random.py`` repeated with 129- and 257-byte GOOSE
+       frames, whose last byte opens a new cell, at ``mac`` ingress pacing
+       and at the full AXI rate. The busy ports get a longer backlog, so they
+       still send when the longer frames are in, and the eligibility check at
+       the busy ports applies as there. These runs and the open-cell rounds
+       of ``test_idle_ports.py`` count the load of every 64-cycle window as
+       ``test_continuity.py`` does and fail above two words a cycle
    * - ``test_load_span.py``
      - target 4 at the edge of the specification's load: seven ports at the
        full AXI rate both ways with GOOSE frames to the other three, and
