@@ -1099,3 +1099,105 @@ in, r0 the ready of word 0 and F the cycle of the first beat.
      - ``tb_buf`` (``lossless_read_put_off``) checking the cycles of that
        row. Expected: a write or drain of the bank in at least every second
        cycle while the condition holds.
+
+Flushed releases
+----------------
+
+The path of its own for flushed releases was reviewed from the
+requirements, the microarchitecture note and the specification, with no RTL
+read: the two-entry flush FIFO of the egress port, the flushed-release port
+of the buffer manager, the four-entry flush queue of the free engine, which
+is walked only when the free queue is empty and holds at most two walks, and
+the budget for sent releases. The figures are worked by hand from the
+documents, and none of the faults below is fixed yet. A sent and a flushed
+release of one multicast frame in adjacent cycles (the count pipeline takes
+one a cycle and forwards the counts, so exactly one of them frees the frame,
+into the queue of its own kind), ``TX_EN`` cleared while a frame taken
+before is still leaving, reset in mid-flush, finishes with and without
+destinations beside flushed releases, and the link reads that sent frames
+of any length need (at most about 0.12 a cycle from ten ports, against one
+in six cycles while both flushed walks step) came out without a fault. L is
+the cycle of the last beat in, E the cycle in which a lossless frame enters
+its queue and T the cycle in which long frames end together.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - An idle port that has just flushed a frame waits for that frame's
+       metadata before it takes the next one. Take the collision of the
+       lossless latency budget, with GOOSE frame G for idle port 1 entering
+       its queue last, at E = L + 21. Port 1 had ``TX_EN`` clear and
+       flushes best-effort frame X in E - 1, and the write that sets
+       ``TX_EN`` has its ``pready`` in E - 2, so G may be taken from E. The
+       nine other ports are busy and took best-effort frames in E - 2, so
+       their metadata reads wait ahead of X's in the round robin, as in the
+       note's example with eight best-effort readers. By the note, X leaves
+       the pending slot only once its metadata is in. X's read is raised in
+       E, picked after the nine in E + 9 and ready in E + 10, with its data
+       in E + 12. G is picked in E + 13 instead of E + 1, its metadata and
+       word 0 are ready in E + 16, and its first beat is offered in
+       E + 21 = L + 42. With no reader ahead of X the take still waits
+       until E + 5. The specification counts X as passed once it is taken,
+       so port 1 is idle, picks as soon as ``TX_EN`` is set, and has 40
+       cycles, 9 of them after E. The latency budget has no row for this
+       wait.
+     - medium
+     - None yet. A flushed frame could leave the pending slot at its take
+       for the flush FIFO entry it reserves, and that entry would wait for
+       the metadata data itself, so the slot is free in the next cycle.
+     - A case built on ``test_idle_port_pick_collision`` with port 1
+       flushing X as above, the ``TX_EN`` write swept over the cycles
+       around E - 2, and the nine busy ports taking best-effort frames in
+       E - 2. Expected: G's first beat within 40 cycles of its last byte in,
+       X counted once in ``TX_FLUSH`` and never sent. Not written yet.
+   * - The 430-cycle cover of the release FIFO counts frames at 1 Gb/s
+       only. Port 9 has ``TX_EN`` clear and both flushed walks hold
+       1,536-byte frames when ports 1 to 8 end 1,518-byte frames together
+       in T. Port 0's MAC takes at the full AXI rate from a backlog of
+       60-byte frames, one frame every 21 cycles (15 beats, the take two
+       beats before the end and the first beat eight cycles after the
+       take). Every sent release needs room in the free queue, which by the
+       note's figure has none until about T + 200, twice the hundred cycles
+       without a flush. Port 0's eight entries are full at about T + 168,
+       so the ninth frame, whose first beat goes out then, can read its last
+       word (word 1) only at about T + 200. A 1 Gb/s line counted from that
+       first beat takes beat 8 about 20 cycles after it, so beat 8 is
+       offered about 20 cycles late. The specification holds a MAC faster
+       than the line to that line (Frame continuity). Without a flush the
+       note's hundred cycles stays below the 168.
+     - medium
+     - None yet. Sent walks could take every link step ahead of flushed
+       walks, so a flush adds at most the link read in progress to a sent
+       backlog. Otherwise the release FIFO must cover a MAC at the full AXI
+       rate (ten entries for 200 cycles of 21-cycle frames), and the note
+       must give the cover for it.
+     - A top-level run of this case with port 0's MAC at the full AXI rate
+       and each beat checked against a 1 Gb/s line counted from the beats
+       the MAC took in the frame. Expected: no beat later than that line,
+       every frame sent or flushed once and ``STATUS.FREE_CELLS`` back at
+       2,048 at the end. Not written yet.
+   * - The budget gives 0.17 one-cell frees a cycle during a flush, because
+       a flushing port sends nothing, but the free queue also takes every
+       frame freed at its finish, and those follow the ingress load. In PRP
+       mode, interlinks 8 and 9 receive the same 64-byte frames at 1 Gb/s,
+       interlink 8 and edge ports 0 to 7 each send 64-byte frames at
+       1 Gb/s to one of egress ports 0 to 8, and port 9 flushes a backlog.
+       The nine ports' releases bring 0.167 frames a cycle and the copies
+       discarded from interlink 9 0.019 more, 0.186 in all, as with ten
+       sending ports. Against about 0.2 from two walks the margin is 7%,
+       not 18%. The note also gives frames of one cell one per cycle for
+       the engine, which with half of the turns would be 0.5 a cycle, so one
+       of the two figures is wrong.
+     - low
+     - None yet. Count finishes with no destination in the figure, which
+       makes the load the ingress rate of 0.19 a cycle whatever flushes,
+       and give the two-walk rate from the walk's cycles.
+     - ``tb_buf`` ``sent_release_beside_flushes`` with finishes of no
+       destination at 0.019 a cycle beside the nine ports' releases.
+       Expected: the free queue does not grow over a long run and every
+       one-cell frame is credited within the test's limit. Not written yet.
