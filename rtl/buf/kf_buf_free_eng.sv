@@ -163,7 +163,9 @@ module kf_buf_free_eng
   // Pick a step. A link read that was not granted is held until it is. The
   // round robin moves on at a fresh pick, granted or not, because a link read
   // is rarely granted in the cycle of its pick, and a walk of one cell would
-  // otherwise wait for every chain walked beside it.
+  // otherwise wait for every chain walked beside it. Walks of sent frames step
+  // ahead of flushed walks, which take only the cycles they leave, so a flush
+  // holds a sent chain back by at most the flushed link read in progress.
   assign ready = busy_r & ~wait_r;
 
   kf_buf_rr #(
@@ -172,7 +174,7 @@ module kf_buf_free_eng
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_req   (ready),
-      .i_first ('0),
+      .i_first (~flush_r),
       .i_update(!hold_r),
       .o_grant (rr_grant),
       .o_index (rr_index),

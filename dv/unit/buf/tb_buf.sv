@@ -2560,6 +2560,115 @@ module tb_buf;
     end_test();
   endtask
 
+  // Port 9 flushes frames of twelve cells, which hold the flush queue and both
+  // walks that flushes may take. Ports 1 to 8 then release twelve-cell frames
+  // together, while port 0, whose MAC takes at the full AXI rate, has a
+  // one-cell frame to release every 21 cycles. The reader of port 0 holds at
+  // most twelve releases, so no more than twelve may ever wait at once.
+  localparam int BACKLOG_FLUSHED = 16;
+  localparam int BACKLOG_LONG = 8;
+  localparam int BACKLOG_SHORT = 40;
+  localparam int SHORT_PERIOD = 21;
+  localparam int RELEASE_SLOTS = 12;
+
+  task automatic test_sent_backlog_beside_flushes();
+    int flushed[BACKLOG_FLUSHED];
+    int long_frames[BACKLOG_LONG];
+    int short_frames[BACKLOG_SHORT];
+    int next_flush;
+    int long_done;
+    int due;
+    int taken;
+    int waiting;
+    int most_waiting;
+    int longest_wait;
+    int due_at[BACKLOG_SHORT];
+    int started;
+    int first_due;
+    start_test("sent_backlog_beside_flushes");
+    for (int i = 0; i < BACKLOG_FLUSHED; i++) begin
+      make_frame(9, MAX_FRAME_CELLS, 1, 1'b0, 1'(i), 1'b1, flushed[i]);
+    end
+    for (int i = 0; i < BACKLOG_LONG; i++) begin
+      make_frame(1 + i, MAX_FRAME_CELLS, 1, 1'b0, 1'(i), 1'b1, long_frames[i]);
+    end
+    for (int i = 0; i < BACKLOG_SHORT; i++) begin
+      make_frame(0, 1, 1, 1'b0, 1'(i), 1'b1, short_frames[i]);
+    end
+    idle(2);
+    started = cyc;
+    flush_stalls = 0;
+    next_flush = 0;
+    long_done = 0;
+    due = 0;
+    taken = 0;
+    most_waiting = 0;
+    longest_wait = 0;
+    first_due = -1;
+    while ((next_flush < BACKLOG_FLUSHED) || (long_done < BACKLOG_LONG) || (taken < BACKLOG_SHORT)) begin
+      begin_cycle();
+      if (!flush_rel_valid[9] && (next_flush < BACKLOG_FLUSHED)) begin
+        flush_rel_valid[9] = 1'b1;
+        flush_rel_cell[9]  = fr_cells[flushed[next_flush]][0];
+      end
+
+      // Sent releases start together once the flushes are held back
+      if ((first_due < 0) && (flush_stalls > 20)) begin
+        first_due = cyc;
+        for (int p = 1; p <= BACKLOG_LONG; p++) begin
+          rel_valid[p] = 1'b1;
+          rel_cell[p]  = fr_cells[long_frames[p-1]][0];
+        end
+      end
+      if ((first_due >= 0) && (due < BACKLOG_SHORT) && (cyc == first_due + due * SHORT_PERIOD)) begin
+        due_at[due] = cyc;
+        due++;
+      end
+      if (!rel_valid[0] && (taken < due)) begin
+        rel_valid[0] = 1'b1;
+        rel_cell[0]  = fr_cells[short_frames[taken]][0];
+      end
+      waiting = due - taken;
+      most_waiting = (waiting > most_waiting) ? waiting : most_waiting;
+      end_cycle();
+
+      if (acc_flush[9]) begin
+        next_flush++;
+      end
+      for (int p = 1; p <= BACKLOG_LONG; p++) begin
+        if (acc_rel[p]) begin
+          long_done++;
+        end
+      end
+      if (acc_rel[0]) begin
+        longest_wait = (cyc - due_at[taken] > longest_wait) ? cyc - due_at[taken] : longest_wait;
+        taken++;
+      end
+      if (cyc - started > FLUSH_TEST_LIMIT) begin
+        fail("releases not all taken");
+        break;
+      end
+    end
+    for (int i = 0; i < BACKLOG_SHORT; i++) begin
+      wait_credit(short_frames[i]);
+    end
+    for (int i = 0; i < BACKLOG_LONG; i++) begin
+      wait_credit(long_frames[i]);
+    end
+    for (int i = 0; i < BACKLOG_FLUSHED; i++) begin
+      wait_credit(flushed[i]);
+    end
+    idle(4);
+    $display("tb_buf: sent backlog beside flushes, %0d releases of port 0 waiting at most, %0d cycles",
+             most_waiting, longest_wait);
+    check(flush_stalls > 0, "flushed releases never held back");
+    check(most_waiting <= RELEASE_SLOTS, $sformatf(
+          "%0d releases of port 0 waiting, more than its %0d release slots", most_waiting,
+          RELEASE_SLOTS));
+    check_empty();
+    end_test();
+  endtask
+
   // Dropped long frames finished back to back through the pipeline
   task automatic test_finish_burst();
     int ids[40];
@@ -2727,6 +2836,7 @@ module tb_buf;
     test_bank_alternation();
     test_release_burst();
     test_sent_release_beside_flushes();
+    test_sent_backlog_beside_flushes();
     test_finish_burst();
     test_fresh_then_reuse();
     test_random("random_light", 20000, 10, 12, 80);
