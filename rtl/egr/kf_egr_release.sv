@@ -40,11 +40,11 @@ module kf_egr_release
     output cell_t o_flush_rel_cell
 );
 
-  // Releases can wait about a hundred cycles behind the free engine's walks
-  // when every port ends a long frame at once. The last word of a frame is read
-  // only with room for its release, so the FIFO covers the short frames sent
-  // meanwhile.
-  localparam int REL_FIFO_DEPTH = 8;
+  // Releases queue behind long chains in the free engine, which leave one
+  // every 33 cycles. The last word of a frame is read only with room for its
+  // release, so with nine ports ending long frames together a MAC at the full
+  // AXI rate, one 60-byte frame every 21 cycles, fills about seven entries.
+  localparam int REL_FIFO_DEPTH = 12;
   localparam int REL_COUNT_W = $clog2(REL_FIFO_DEPTH + 1);
   // The reader takes a frame with TX_EN clear only with room here, so a full
   // FIFO only slows the flush down
