@@ -361,7 +361,10 @@ module kf_buf_mgr
   assign o_link_rd_ready = link_rd_ready[NUM_PORTS-1:0];
   assign o_link_rd_rsp   = link_rd_rsp[NUM_PORTS-1:0];
 
-  // Frame metadata
+  // Frame metadata. The class may rise while a read waits, when the port of a
+  // flushed frame is enabled again.
+  localparam table_rd_t META_RISE = '{lossless: 1'b1, cell_id: '0};
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_meta_req
     assign meta_rd_req[p].lossless = i_meta_rd_lossless[p];
     assign meta_rd_req[p].cell_id  = i_meta_rd_cell[p];
@@ -371,7 +374,8 @@ module kf_buf_mgr
 
   kf_buf_req #(
       .NUM_REQ(NUM_PORTS),
-      .WIDTH  ($bits(table_rd_t))
+      .WIDTH  ($bits(table_rd_t)),
+      .RISE   (META_RISE)
   ) u_meta_req (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

@@ -169,6 +169,8 @@ module kf_egr_read
   logic                            pend_lossless_nxt;
   logic                            pend_hurry_r;
   logic                            pend_hurry_nxt;
+  logic                            pend_rush_r;
+  logic                            pend_rush_nxt;
   logic                            pend_due_r;
   logic                            pend_due_nxt;
   logic                            next_due;
@@ -230,6 +232,7 @@ module kf_egr_read
   logic                            head_take;
   logic                            head_hurry;
   logic                            head_flush;
+  logic                            head_rush;
   logic                            meta_bypass;
   logic                            pend_to_act;
   len_t                            act_len;
@@ -266,6 +269,7 @@ module kf_egr_read
     pend_flush_nxt = pend_flush_r;
     pend_lossless_nxt = pend_lossless_r;
     pend_hurry_nxt = pend_hurry_r;
+    pend_rush_nxt = pend_rush_r || (pend_flush_r && tx_en_r);
     pend_due_nxt = pend_due_r || next_due;
     pend_due1_nxt = pend_due1_r || next_due1;
     pend_cfg_nxt = pend_cfg_r;
@@ -283,6 +287,11 @@ module kf_egr_read
     // is two flops old here. A younger one would send a frame taken outside the
     // window when the port is enabled in the cycle of the take.
     head_flush = !tx_en_take_r;
+    // A flushed frame holds the pending slot until its metadata is in. Once
+    // TX_EN is set again its metadata read turns lossless, so the next frame
+    // does not wait behind best-effort readers. While the port flushes, the
+    // read stays best effort and leaves the table to the sending ports.
+    head_rush = head_flush && tx_en_r;
 
     // The metadata response can start the active frame in its own cycle. Its
     // plan is then pushed one cycle later from the captured metadata, to keep
@@ -304,6 +313,7 @@ module kf_egr_read
           pend_flush_nxt          = head_flush;
           pend_lossless_nxt       = i_head_lossless;
           pend_hurry_nxt          = head_hurry;
+          pend_rush_nxt           = head_rush;
           pend_cfg_nxt.vlan_mode  = i_cfg.port[PORT].vlan_mode;
           pend_cfg_nxt.pcp_remark = i_cfg.port[PORT].pcp_remark;
           pend_cfg_nxt.def_vid    = i_cfg.port[PORT].def_vid;
@@ -563,6 +573,7 @@ module kf_egr_read
       pend_flush_r    <= 1'b0;
       pend_lossless_r <= 1'b0;
       pend_hurry_r    <= 1'b0;
+      pend_rush_r     <= 1'b0;
       pend_due_r      <= 1'b0;
       pend_due1_r     <= 1'b0;
       early_state_r   <= EARLY_NONE;
@@ -591,6 +602,7 @@ module kf_egr_read
       pend_flush_r    <= pend_flush_nxt;
       pend_lossless_r <= pend_lossless_nxt;
       pend_hurry_r    <= pend_hurry_nxt;
+      pend_rush_r     <= pend_rush_nxt;
       pend_due_r      <= pend_due_nxt;
       pend_due1_r     <= pend_due1_nxt;
       early_state_r   <= early_state_nxt;
@@ -620,7 +632,8 @@ module kf_egr_read
   assign o_ready = ready_r;
   assign o_meta_rd_valid = (pend_state_r == PEND_META_REQ) || head_take;
   assign o_meta_rd_cell = head_take ? i_head_cell : pend_cell_r;
-  assign o_meta_rd_lossless = head_take ? head_hurry : pend_hurry_r;
+  assign o_meta_rd_lossless = head_take ? (head_hurry || head_rush)
+      : (pend_hurry_r || pend_rush_r || (pend_flush_r && tx_en_r));
   assign o_link_rd_valid = (link_state_r == LINK_REQ);
   assign o_link_rd_cell = act_cell_r;
   // Every link read of a port goes oldest first, so the next cell's link is
@@ -695,6 +708,9 @@ module kf_egr_read
     (o_link_rd_valid && !i_link_rd_ready) |=> (o_link_rd_valid && $stable(
       o_link_rd_cell
   )));
+  a_meta_lossless_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_meta_rd_valid && o_meta_rd_lossless && !i_meta_rd_ready) |=> o_meta_rd_lossless);
   a_rd_urgent_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_rd_valid && o_rd_urgent && !i_rd_ready) |=> o_rd_urgent);
