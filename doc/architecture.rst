@@ -114,10 +114,10 @@ Path of a frame
    its last word. Every read of a lossless frame is lossless, and a read
    turns urgent when a 1 Gb/s MAC would soon need its word (see Egress read
    priority). The last word of a frame is read only when its release has
-   room in an eight-entry FIFO (``kf_egr_release``). The free engine returns
-   a chain one cell every three cycles, so when ten ports end long frames
-   together their releases can wait about a hundred cycles, and the FIFO
-   covers the short frames sent meanwhile. A port with ``TX_EN`` clear reads
+   room in a twelve-entry FIFO (``kf_egr_release``). The free engine returns
+   one cell every three cycles from long chains, so when many ports end long
+   frames together the releases of short frames sent meanwhile wait in that
+   FIFO (see Budgets). A port with ``TX_EN`` clear reads
    only the metadata of the frames it takes and puts each into a flush FIFO
    of two entries at once, from which it is released on a channel of its
    own (see Flushed releases). The last release brings the count to zero and
@@ -691,11 +691,14 @@ changing any cycle.
 
 A port gets one transfer every three cycles, 85 bits a cycle for words
 against the 32 bits a cycle of its AXI4-Stream interface. The free engine
-reads links through the same flops, so a chain returns one cell every three
-cycles, and frames of one cell one per cycle. Its walks take turns in round
-robin, one step per turn, and the turn moves on at the pick even when the
-step is a link read that waits for its ready. Ten ports at 1 Gb/s need at
-most 0.20 cells a cycle, with 129-byte frames (two cells every 153 byte
+reads links through the same flops, so its walks together get one link read
+every three cycles, and a chain of twelve cells takes 33 cycles of them.
+A frame of one cell needs no link read. Its walk takes five cycles from one
+load to the next (load, step and the three stages matched to the link read),
+so four walks return up to 0.8 such frames a cycle. The walks take turns in
+round robin, one step per turn, and the turn moves on at the pick even when
+the step is a link read that waits for its ready. Ten ports at 1 Gb/s need
+at most 0.20 cells a cycle, with 129-byte frames (two cells every 153 byte
 times on each port).
 
 Finishes and releases share one read-modify-write pipeline of the reference
@@ -721,8 +724,12 @@ Flushed releases therefore take a path of their own at every stage:
 * The egress reader passes a flushed frame from the pending slot to the
   two-entry flush FIFO of ``kf_egr_release`` as soon as its metadata is in,
   and it takes a frame with ``TX_EN`` clear only while that FIFO has room.
-  The pending slot never waits for a release, so a port enabled again picks
-  its next frame at once.
+  The pending slot never waits for a release. It does wait for the
+  metadata, which gives the length for ``TX_FLUSH`` and the queue report.
+  That read is best effort while ``TX_EN`` is clear, and it turns lossless
+  once ``TX_EN`` is set again, so a port enabled again waits for at most the
+  older lossless metadata reads before it picks (see Lossless latency
+  budget).
 * ``kf_buf_mgr`` takes flushed releases through request flops of their own
   (``i_flush_rel_valid``, ``o_flush_rel_ready``, ``i_flush_rel_cell``), with
   the timing of the release port.
@@ -733,7 +740,10 @@ Flushed releases therefore take a path of their own at every stage:
   flight. The room for finishes and sent releases counts only the free queue
   and the operations in flight that may push into it.
 * The free engine loads a walk from the flush queue only when the free queue
-  is empty, and flushed frames hold at most two of its four walks.
+  is empty, and flushed frames hold at most two of its four walks. Walks of
+  sent frames step ahead of flushed walks, so a flushed walk takes only the
+  link reads that sent walks leave, and a sent walk waits at most for the
+  flushed link read already picked.
 
 A flush is slower for it, because it uses only the cycles and walks that
 sent frames leave. The specification gives no bound on how long a flush
@@ -911,23 +921,51 @@ million table operations a second.
 
 Flushed releases never take the count pipeline or room in the free queue from
 a release of a sent frame, so at the count pipeline they add no cycle to it.
-What a flush can still take is walks. With flushed frames in two walks, a walk
-of a sent frame still waits for at most one step of each other walk, as it
-does without flushes, and a sent frame of one cell is credited about 11
-cycles after the ready of its release. The two walks left return such frames
-at about 0.2 a cycle, against 0.19 a cycle of 64-byte frames from ten 1 Gb/s
-ports (0.17 from nine, since a flushing port sends nothing), and frames of
-1,518 bytes at one per 66 cycles (two of every four link steps), against one
-per 98 cycles. Both rates are above what sent frames need, so in steady
-traffic the free queue does not build up. When several sent long frames end together during a flush, they
-drain at half the rate of four walks, and their releases can wait up to about
-twice as long as the hundred cycles without a flush, which the reader's
-eight-entry release FIFO covers for frames of 60 bytes and more at 1 Gb/s
-(430 cycles). The unit test ``sent_release_beside_flushes`` of ``tb_buf``
-(``make unit``) holds the first part: while nine ports flush 1,518-byte
-frames and fill the flush queue and both walks, every release of a one-cell
-frame from port 0 is ready two cycles after it is raised, and the frame is
-credited at most 11 cycles later, against a limit of 14.
+What a flush can still take is walks and link reads. Sent walks step ahead of
+flushed ones, so a sent chain gets every link read of the engine that it can
+use, and loses at most the wait of a flushed link read that was picked while
+every sent walk was waiting on its own step.
+
+The free queue takes every frame that a sent release frees and every frame
+that is freed at its finish because it has no destination (dropped, or a
+discarded copy), so its load follows the ingress rate, whatever flushes. Ten
+ports of 64-byte frames at 1 Gb/s bring at most 0.19 frames a cycle. A walk
+of a one-cell frame takes five cycles from one load to the next, and while
+flushed frames hold two walks, a flushed link read picked in between can hold
+the step pick for about two cycles more. The two walks left therefore return
+at least 2 / 7 = 0.29 one-cell frames a cycle, 50% above the load, and the
+free queue does not build up in steady traffic. The unit test
+``sent_release_beside_flushes`` of ``tb_buf`` (``make unit``) holds this
+part: while nine ports flush 1,518-byte frames and fill the flush queue and
+both walks, every release of a one-cell frame from port 0 is ready two cycles
+after it is raised, and the frame is credited at most 11 cycles later,
+against a limit of 14.
+
+A release of a sent frame is taken only while the free queue and the count
+pipeline hold at most seven frames, because the other nine entries are kept
+for the finishes in the frame pipeline. When long frames end together, the
+releases of a port that sends short frames queue behind them. The engine gets
+one link read every three cycles, so 12-cell chains leave the walks one every
+33 cycles on average, whether two walks or four hold them, and the first of
+four chains loaded together leaves only after about 132 cycles. Take ports 1
+to 9 ending 1,518-byte frames together while port 0, whose MAC takes at the
+full AXI rate, sends 60-byte frames, one every 21 cycles (15 beats, the take
+two beats before the end and the first beat eight cycles after the take). The
+queue has room for port 0's releases only as queued chains are loaded into
+walks, two at first and four more when the first four chains are done, about
+132 cycles on. When the next four are done, about 264 cycles on, port 0 has
+read the last words of about 13 frames and six releases were taken, so about
+seven wait in its release FIFO. A flush makes this no worse, because sent
+walks take every link read they can use. Eight entries left no margin, so the
+FIFO has twelve, which hold 252 cycles of such frames and 645 cycles of
+64-byte frames at 1 Gb/s. The unit test ``sent_backlog_beside_flushes`` of
+``tb_buf`` runs the case with flushes: port 9 holds the flush queue and both
+flushed walks with 12-cell frames, ports 1 to 8 release 12-cell frames
+together, and port 0 has a one-cell frame to release every 21 cycles. At most
+six of port 0's releases wait at once, for 122 cycles at most, and the test
+fails above twelve. The free engine's link reads are best effort and wait
+behind the ports' link reads, which the unit test does not drive, so the top
+level can wait somewhat longer.
 
 ``kf_sched`` makes one pass of the round robin per cycle and only once the pick
 window is open, so the passes that only add quanta delay the take. The
@@ -1052,6 +1090,30 @@ but it let nine such reads pass the word 1 read of a frame already on the
 wire, and a 1 Gb/s MAC then saw ``tvalid`` low before beat 5 of a frame
 whose tags were stripped (``test_start_reads.py``), so the design keeps the
 oldest-first order.
+
+*Port enabled again.* A port that flushed a frame X just before ``TX_EN`` was
+set again holds X in its pending slot until X's metadata is in, and picks the
+lossless frame G only after that. Take the collision with G for idle port 1
+entering its queue last, in E = L + 21. Port 1 took X with ``TX_EN`` still
+clear in E - 1, and the write that sets it has its ``pready`` in E - 2. X's
+head is back in E, and its metadata read is raised then, as lossless because
+``TX_EN`` is set by then. With m older lossless metadata reads it is ready in
+r = E + 2 + m. The response comes in r + 2, X goes to the flush FIFO in r + 3,
+and G is picked in r + 4 with its head back in r + 5 = E + 7 + m, instead of
+E + 2. The metadata reads of the busy ports are best effort and do not count
+in m. Only idle ports that take lossless frames, and ports enabled again with
+a flushed frame, read metadata as lossless, which in the collision is port 0
+alone, so m is at most 1. The word 0 reads of the busy ports, which the
+collision column counts, are older than G's either way and go one a cycle from
+about E on, so by E + 8 at most three of them are left. G's word 0 is then
+ready by E + 13 as without the flush, and its first beat goes in E + 18 =
+L + 39. These figures are derived, not measured. When ``TX_EN`` is set later
+than X's read is raised, the read turns lossless two cycles after the write's
+``pready`` and counts from there. Each port has one metadata read at a time,
+so m is at most nine. Once the busy ports' reads are done, the first beat goes
+in E + 15 + m, which passes L + 40 for m of five or more. Several idle ports
+take lossless frames of different cells in one cycle only when their pauses
+fall together, because frames enter their queues one a cycle.
 
 *Full AXI rate.* Take ten untagged 65-byte lossless frames whose first beats
 arrive in cycle F at the full stream rate, so their last beats arrive in

@@ -1109,7 +1109,7 @@ read: the two-entry flush FIFO of the egress port, the flushed-release port
 of the buffer manager, the four-entry flush queue of the free engine, which
 is walked only when the free queue is empty and holds at most two walks, and
 the budget for sent releases. The figures are worked by hand from the
-documents, and none of the faults below is fixed yet. A sent and a flushed
+documents. A sent and a flushed
 release of one multicast frame in adjacent cycles (the count pipeline takes
 one a cycle and forwards the counts, so exactly one of them frees the frame,
 into the queue of its own kind), ``TX_EN`` cleared while a frame taken
@@ -1147,14 +1147,27 @@ its queue and T the cycle in which long frames end together.
        cycles, 9 of them after E. The latency budget has no row for this
        wait.
      - medium
-     - None yet. A flushed frame could leave the pending slot at its take
-       for the flush FIFO entry it reserves, and that entry would wait for
-       the metadata data itself, so the slot is free in the next cycle.
-     - A case built on ``test_idle_port_pick_collision`` with port 1
-       flushing X as above, the ``TX_EN`` write swept over the cycles
-       around E - 2, and the nine busy ports taking best-effort frames in
-       E - 2. Expected: G's first beat within 40 cycles of its last byte in,
-       X counted once in ``TX_FLUSH`` and never sent. Not written yet.
+     - The metadata read of a flushed frame turns lossless once ``TX_EN``
+       is set again and stays best effort while it is clear
+       (``kf_egr_read``), and the metadata request flops of the buffer
+       manager let the class rise while a read waits. X's read then waits
+       only for older lossless metadata reads, of which the collision has
+       at most one (idle port 0), so G is picked by E + 8 and, since the
+       busy ports' word 0 reads go meanwhile, its first beat goes in
+       E + 18 = L + 39 by hand (Lossless latency budget in the
+       microarchitecture note). With m older lossless metadata reads the
+       first beat goes by E + 15 + m, past L + 40 for five or more, which
+       needs idle ports whose pauses fall together. Leaving the pending
+       slot at the take would remove the wait but needs a second metadata
+       response path, and was not done.
+     - Not written yet: a case built on ``test_idle_port_pick_collision``
+       with port 1 flushing X as above, the ``TX_EN`` write swept over the
+       cycles around E - 2, and the nine busy ports taking best-effort
+       frames in E - 2. Expected: G's first beat within 40 cycles of its
+       last byte in, X counted once in ``TX_FLUSH`` and never sent. The
+       reader asserts that the class of a waiting metadata read never
+       falls (``a_meta_lossless_held``), which the flush tests of
+       ``test_flush.py`` run through.
    * - The 430-cycle cover of the release FIFO counts frames at 1 Gb/s
        only. Port 9 has ``TX_EN`` clear and both flushed walks hold
        1,536-byte frames when ports 1 to 8 end 1,518-byte frames together
@@ -1171,16 +1184,24 @@ its queue and T the cycle in which long frames end together.
        than the line to that line (Frame continuity). Without a flush the
        note's hundred cycles stays below the 168.
      - medium
-     - None yet. Sent walks could take every link step ahead of flushed
-       walks, so a flush adds at most the link read in progress to a sent
-       backlog. Otherwise the release FIFO must cover a MAC at the full AXI
-       rate (ten entries for 200 cycles of 21-cycle frames), and the note
-       must give the cover for it.
-     - A top-level run of this case with port 0's MAC at the full AXI rate
-       and each beat checked against a 1 Gb/s line counted from the beats
-       the MAC took in the frame. Expected: no beat later than that line,
-       every frame sent or flushed once and ``STATUS.FREE_CELLS`` back at
-       2,048 at the end. Not written yet.
+     - Both fixes were made. Walks of sent frames step ahead of flushed walks
+       (``kf_buf_free_eng``), so a flush adds at most the flushed link read
+       in progress to a sent backlog. The release FIFO has twelve entries
+       (``kf_egr_release``). The doubling in the note did not hold, because
+       the engine's one link read every three cycles, not the number of
+       walks, sets the rate of long chains, one every 33 cycles. With
+       ports 1 to 9 ending long frames together, port 0 at the full AXI
+       rate reads the last words of about 13 frames in the 264 cycles of
+       the first eight chains while the free queue takes six releases, so
+       about seven wait, which left eight entries no margin. Twelve
+       entries hold 252 cycles of 21-cycle frames (Budgets in the note).
+     - ``tb_buf`` ``sent_backlog_beside_flushes`` (``make unit``) runs the
+       case at the buffer manager, with port 0 releasing a one-cell frame
+       every 21 cycles. At most six releases wait at once, for 122 cycles
+       at most, checked against the twelve entries. Before the step order
+       changed the same test gave six and 110 cycles. The top-level run
+       with port 0's MAC at the full AXI rate and each beat checked against
+       a 1 Gb/s line is not written yet.
    * - The budget gives 0.17 one-cell frees a cycle during a flush, because
        a flushing port sends nothing, but the free queue also takes every
        frame freed at its finish, and those follow the ingress load. In PRP
@@ -1194,10 +1215,13 @@ its queue and T the cycle in which long frames end together.
        the engine, which with half of the turns would be 0.5 a cycle, so one
        of the two figures is wrong.
      - low
-     - None yet. Count finishes with no destination in the figure, which
-       makes the load the ingress rate of 0.19 a cycle whatever flushes,
-       and give the two-walk rate from the walk's cycles.
-     - ``tb_buf`` ``sent_release_beside_flushes`` with finishes of no
-       destination at 0.019 a cycle beside the nine ports' releases.
-       Expected: the free queue does not grow over a long run and every
-       one-cell frame is credited within the test's limit. Not written yet.
+     - The note now counts finishes with no destination, so the load is
+       the ingress rate of at most 0.19 frames a cycle whatever flushes. A
+       walk of a one-cell frame takes five cycles from load to load, so
+       four walks return up to 0.8 such frames a cycle, not one, and the
+       two walks left beside flushes at least 0.29, with about two cycles
+       for a flushed link read picked in between.
+     - Not written yet: ``sent_release_beside_flushes`` of ``tb_buf`` with
+       finishes of no destination at 0.019 a cycle beside the nine ports'
+       releases. Expected: the free queue does not grow over a long run
+       and every one-cell frame is credited within the test's limit.
