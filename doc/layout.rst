@@ -274,14 +274,15 @@ latency after extraction`_).
      - passes
    * - ``kf_eof_pipe``
      - full
-     - 43,720
+     - 46,591
      - 1.56
-     - +0.082 / +3.334
-     - +0.022 / -0.000
+     - -0.507 / +2.817
+     - +0.120 / +0.017
      - 0, 0
-     - 0.471
-     - fails hold at the fast corner by less than 1 ps on one endpoint, on
-       the RTL before the lossless wait flag
+     - 0.452
+     - fails setup at the slow corner on 53 endpoints, from ``i_desc`` into
+       the park entries of the merge, on its final RTL (b7edc12, 181
+       minutes)
    * - ``kf_stats``
      - full
      - 45,809
@@ -624,9 +625,22 @@ The second run, from a clone at commit ed25c64 with the same RTL of the
 unit, had -0.04 ns of setup after clock tree synthesis, and its congestion
 reports after five to twenty-five extra iterations listed 48,479, 25,769,
 39,563, 67,820 and 20,542 overflows, now mostly in the logic beside and
-above the macro blocks, so the wider channels did not help. Neither run had ended when this note was written. The unit's wiring
-runs between the macros and about 68,000 instances packed near them at the
-platform's placement density of 0.65, which no run has lowered.
+above the macro blocks, so the wider channels did not help. Neither run had
+ended when this note was written.
+
+A third run, from a clone at commit b7edc12 (before the flushed releases),
+lowered the placement density to 0.40. Macro placement fails at that density
+(MPL-0040), so ``RTLMP_ARGS`` keeps it at 0.65 for the macro placer alone.
+Global placement still reported 53.6 % of its tiles over their routing
+capacity, because the halos leave only about 2.35 mm2 of white space, and
+global route again went into its extra iterations, with 11,462, 10,469,
+11,010, 12,221 and 19,827 overflowing gcells in the reports after 5 to 25 of
+them. It had not ended when this note was written. A run to global route
+alone (``make grt``) on a die of 5,000 um instead of 4,200 um, with the same
+densities and 10 extra iterations, left 37.6 % of the tiles over capacity in
+global placement and ended global route with 229 overflows (55 on Metal4),
+the first figure near routable. The larger die is the next step, and no
+configuration change was committed for it.
 
 Port clock latency after extraction
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -129,23 +129,25 @@ column is the requirement.
 | GOOSE frame to idle port 7 behind a full park, all eight edge ports sending 60-byte frames to the interlinks at the full stream rate in HSR mode, at four offsets, while ports 1 to 7 send 0, 2, 6 or 12 rounds of GOOSE frames to the ring | 40 cycles | 21 cycles with and without the GOOSE load of the other ports | `make test` (`test_goose_behind_full_park`) |
 | GOOSE frame X from port 7 to interlink 8 and idle port 1, nothing of its port ahead, ending while ports 0 to 6 each have frames for interlink 9 waiting for own post credits (after 20, 24, 28 or 32 rounds of 60-byte frames at the full stream rate in HSR mode) and a 300-byte GOOSE frame to port 7 coming in | 40 cycles | 22 to 23 cycles with the table serving posts alone and with a peer frame on interlink 9 every 15 cycles. At a read of `NODE_SEQ` 3 cycles after X's last beat every sender still had frames without a number | `make test` (`test_goose_behind_promoted_heads`) |
 | HSR GOOSE frame G from interlink 8 to idle port 1 right behind a best-effort HSR frame B, while all eight edge ports each have a frame for interlink 9 waiting for a credit at the park head, six best-effort frames and a GOOSE frame behind it (after 17 rounds of 60-byte frames), B starting at six offsets | 40 cycles | 21 to 27 cycles at all six offsets, B 22 to 38 cycles after its own last byte | `make test` (`test_interlink_goose_behind_promoted_ports`) |
-| Lossless frame to an idle port whose `TX_EN` is set again while its flush may still run: a 64-byte GOOSE frame ending 0 to 3 cycles after the write, 40 to 315 cycles after nine ports began flushing 72 frames of 1,518 bytes, and in random rounds 20 to 320 cycles after two to five ports flushed their copies of multicast bursts | 40 cycles | not met. 28 to 338 cycles, over 40 in 11 of 12 rounds; random rounds up to 71 cycles, over 40 in 11 of 72 (Known issues) | `make test` (`test_flush.py::test_enable_after_flush`, `test_enable_random`) |
 | Lossless frame to a busy port | one maximum-size frame | 376 cycles, 381 with byte-paced (`mac`) ingress, limit 426 | `make test` (`test_busy_port_latency`) |
 | Lossless frame to an idle port, ten 65-byte lossless frames ending in one cycle while eight busy ports pick their next frames together | 40 cycles | first cells split over both banks: 33 to 36 cycles to idle port 1 over the nine sources, 32 to 34 to port 0. All ten first cells in one bank: 32 to 36 cycles to idle port 1, 34 to 35 to port 0, over both banks and the nine sources. With byte-paced ingress (`mac`), split: 28 to 37 cycles to port 1, 28 to 37 to port 0. In one bank: 32 to 36 cycles to port 1, 32 to 36 to port 0. In all 54 sets every frame to a busy port is taken by the first pick window that opens more than 31 cycles after its last byte in | `make test` (`test_idle_port_pick_collision`, `test_idle_port_pick_collision_one_bank`) |
 | Lossless frame to an idle port, every port idle: ten 65-byte GOOSE frames, one from each port to another, first and last beats in one cycle, random destinations, 200 rounds per set, with the ten first cells split over both banks, all in bank 0 or all in bank 1 | 40 cycles | At 1 Gb/s ingress and egress, with the ingress beats spread over the wire time or handed over once their bytes are in: 23 to 37 cycles split, 21 to 35 in bank 0 and in bank 1. At the full AXI rate both ways: 25 to 39 cycles split, 23 to 37 in bank 0 and in bank 1 | `make test` (`test_ten_idle_ports`, `test_ten_idle_ports_one_bank`) |
 | Ten single-cell GOOSE frames ending in one cycle, to idle ports 0 and 1 and to eight busy ports, every first cell in the bank where the busy ports start their next frames | 40 cycles to an idle port, one maximum-size frame (1,038 cycles) to a busy port | 32 cycles to the idle ports, 139 to the busy ports, no gap at a 1 Gb/s MAC, with `line` and with byte-paced (`mac`) ingress | `make test` (`test_read_review.py::test_held_word_one_bank`) |
 | Lossless frames on random rounds: up to ten ending in one cycle, all in one bank or spread, 60 to 1,522 bytes, multicast GOOSE, copies of redundant frames, best-effort load on every port, pause on best-effort priorities, off, PRP, HSR and both in turn, register writes in flight; 12 runs of 20 rounds, and the 6 runs of the first seed again with byte-paced (`mac`) ingress | 40 cycles to an idle port, one maximum-size frame (1,038 cycles) to a busy port | 30 to 35 cycles to idle ports, 725 to 928 to busy ports, at most 18 cycles after the frame ahead. With `mac`: 29 to 34 cycles to idle ports, 768 to 931 to busy ports, at most 18 cycles after the frame ahead | `make test` (`test_lossless_latency_random`) |
-| Lossless frames to idle ports during and right after full-rate bursts on all ten ports, in and out: 65-byte GOOSE frames inside, at the end of or behind each port's burst of 64- to 256-byte frames, 80 rounds a run, the load counted from the beats logged at the ports | 40 cycles while the ports ask for at most two words a cycle over any 64 cycles | Short bursts (3 runs, worst 64-cycle window 1.18 to 1.19 words a cycle): 23 to 30 cycles. Longer bursts (6 runs, worst window 1.91 to 1.94 words a cycle): 23 to 34 cycles. Since word 1 is read ahead of the metadata, not met in `edge-3` (44 cycles, worst window 1.96 words a cycle), and the other runs pass, their figures not measured again | `make test` (`test_load_span.py::test_full_rate_bursts`) |
+| Lossless frames to idle ports during and right after full-rate bursts on all ten ports, in and out: 65-byte GOOSE frames inside, at the end of or behind each port's burst of 64- to 256-byte frames, 80 rounds a run, the load counted from the beats logged at the ports | 40 cycles while the ports ask for at most two words a cycle over any 64 cycles | Short bursts (3 runs, worst 64-cycle window 1.17 to 1.20 words a cycle): 23 to 29 cycles. Longer bursts (6 runs, worst window 1.90 to 1.96 words a cycle): 23 to 29 cycles | `make test` (`test_load_span.py::test_full_rate_bursts`) |
 | Lossless frames to idle ports under full-rate streams: seven ports send best-effort frames to each other at the full rate both ways, and 65-byte GOOSE frames go to the three idle ports, from those ports or from inside a busy port's stream, 80 rounds a run, the load counted as above | 40 cycles while the ports ask for at most two words a cycle over any 64 cycles | 4 runs, worst window 1.998 words a cycle: 23 to 27 cycles, from idle and from busy sources alike | `make test` (`test_load_span.py::test_full_rate_background`) |
 | Ten 65-byte lossless frames ending in one cycle in one bank, two of them copies of one redundant GOOSE frame | 40 cycles | 33 cycles without frames ahead, in PRP and in HSR, with `line` and with byte-paced (`mac`) ingress. With a best-effort frame ahead on every port: 30 to 31 cycles after reset and 38 over a sweep of the pick period with `line` pacing, 28 and 38 with `mac`. In every set, frames to busy ports are taken by the first pick window more than 31 cycles after their last byte in | `make test` (`test_idle_port_pick_collision_twin`, `test_lossless_after_best_effort`, `test_lossless_after_best_effort_sweep`) |
 | Lossless frame to a busy 1 Gb/s port while eight idle full-rate ports read 1,518-byte lossless frames | one maximum-size frame: 1,038 cycles | 841 cycles | `make test` (`test_busy_port_lossless_reads`) |
 | Lossless frame to a busy port behind a best-effort frame that the port took in its pick window while nine full-rate ports read queued lossless frames, at a 1 Gb/s MAC and at a full-rate MAC | one maximum-size frame: 1,038 cycles | 348 cycles at 1 Gb/s, 310 at the full rate | `make test` (`test_starved_best_effort_line`, `test_starved_best_effort_full`) |
-| No gap inside a frame at a 1 Gb/s MAC (`tready` high, `tvalid` low) | none | not met. Port 0 has gaps of up to 281 cycles in the three runs of `test_flush.py::test_send_beside_flush`, while eight ports flush long frames together (Known issues). None in the other 514 top-level tests, each of which checks every 1 Gb/s egress MAC, among them `test_start_reads.py`, which aims nine word 0 reads of idle ports at the word 1 read of a frame on the wire | `make test` |
+| No gap inside a frame at a 1 Gb/s MAC (`tready` high, `tvalid` low) | none | none in the 581 top-level tests, each of which checks every 1 Gb/s egress MAC, among them `test_start_reads.py`, which aims nine word 0 reads of idle ports at the word 1 read of a frame on the wire | `make test` |
 | No gap inside a frame at a 1 Gb/s MAC while the reads of the other ports turn urgent, every egress MAC at 1 Gb/s, load counted from the beats logged at the ports | none | none in 204,413 frames over the 34 runs of `test_continuity.py`, at most 1.92 words a cycle asked in any 64 cycles. Idle port 0 strips 4, 6 or 10 bytes of a frame that ends at every offset of the pick period of nine busy ports in step, with `line` and `mac` ingress pacing, alone or with lossless writes at the full stream rate from other ports around its take, among them the two runs that showed a gap before the early word 1 read (a 64- or 65-byte frame stripped of both tags while seven ports wrote 65-byte GOOSE frames whose first cells share a bank) | `make test` (`test_continuity.py`) |
 | Lossless frames to idle 1 Gb/s ports right behind full-rate writes: ten 64- to 128-byte GOOSE frames end in one cycle behind whole-word best-effort or SV frames on all ten ingress ports, two or three idle egress ports a round, 40 rounds per run, first cells in one bank or split | 40 cycles while the ports ask for at most two words a cycle over any 64 cycles | 36 cycles at most with best-effort frames ahead and all first cells in one bank, 35 with them split, 35 and 39 with SV frames ahead in one bank and split, at most 1.80 words a cycle asked in any 64 cycles, no gap at a 1 Gb/s MAC | `make test` (`test_continuity.py::test_full_rate_writes`) |
 | Lossless frame V of interlink 9 to idle port 7 granted its first cell last: ten untagged GOOSE frames end in one cycle behind full-rate writes on all ten ingress ports, seven busy 1 Gb/s ports taking SV frames just before, V's word 0 in the bank of their first reads, 57 rounds over their pick period, V started with the others or one or two cycles after them | 40 cycles while the ports ask for at most two words a cycle over any 64 cycles | 29 to 36 cycles in the 82 rounds that reach the case, 40 at most over all 171, at most 1.87 words a cycle asked in any 64 cycles, no gap | `make test` (`test_continuity.py::test_full_rate_writes_last_grant`) |
 | No cycle with `tvalid` low inside a frame at a 1 Gb/s MAC, counted in every cycle and not only at the MAC's takes, for a frame to idle port 0 whose edit strips a VLAN and an HSR tag while nine busy ports take, 114 rounds per run over their pick period, best-effort and lossless backlogs, `line` and `mac` ingress pacing | none | not met. None in the 342 rounds of `test_strip_start_every_cycle`, at most 0.68 words a cycle asked in any 64 cycles. The same check in the 18 runs of `test_strip_start_nine_busy` finds one cycle low in `both-best-mac-held`, 12 cycles after the first beat, in which the MAC took no beat (Known issues) | `make test` (`test_continuity.py::test_strip_start_every_cycle`, `test_strip_start_nine_busy`) |
 | 60-byte GOOSE frame stripped of both tags at idle 1 Gb/s port 5 right after it flushed eight frames with `TX_EN` clear while seven full-rate ports ended 1,518-byte frames, 50 rounds | no gap, every frame sent or flushed once, `FREE_CELLS` 2,048 after | no gap in every-cycle checks, 21 cycles at most to the idle port, 7 to 67 cells of sent frames still unreturned when the GOOSE frame was queued, `FREE_CELLS` 2,048 | `make test` (`test_continuity.py::test_early_word_release_wait`) |
+| A 1 Gb/s port sending while eight ports flush: ports 1 to 8 flush ten 1,518-byte frames each together while port 0 sends forty 60-, 64- or 100-byte frames from interlink 9, every egress MAC at 1 Gb/s, `tvalid` checked in every cycle | no gap | none in the three runs, at most 1.06 words a cycle asked in any 64 cycles | `make test` (`test_flush.py::test_send_beside_flush`) |
+| Lossless frame to an idle port whose `TX_EN` is set again while its flush may still run: a 64-byte GOOSE frame ending 0 to 3 cycles after the write, 40 to 315 cycles after nine ports began flushing 72 frames of 1,518 bytes, and in random rounds 20 to 320 cycles after two to five ports flushed their copies of multicast bursts | 40 cycles | 21 cycles in all 12 rounds, 22 at most in the 72 random rounds | `make test` (`test_flush.py::test_enable_after_flush`, `test_enable_random`) |
+| Lossless frames whose last byte opens a new cell: ten 129- or 257-byte GOOSE frames ending in one cycle, to ten idle ports, or with eight busy ports picking together, byte-paced and at the full AXI rate, first cells split or in one bank | 40 cycles | not met at the full AXI rate in the collision runs: up to 44 cycles with 129-byte frames in one bank, 41 to 42 with 257-byte frames, 41 in one twin run. The ten-idle-port runs and every byte-paced run meet it (Known issues) | `make test` (`test_idle_ports.py::test_ten_idle_ports_open_cell*`, `test_open_cell.py`) |
 | Lossless frame to a busy port that becomes eligible around the port's next pick, swept over the end of the frame in progress | one maximum-size frame: 1,038 cycles at 1 Gb/s, 424 at full AXI rate | 1,019 to 1,024 cycles at 1 Gb/s, 406 to 407 at full AXI rate. With the lossless frame's MAC at byte (`mac`) pacing: 1,021 to 1,024 and 406 to 407 | `make test` (`test_busy_port_pick_ahead`, `test_pick.py`) |
 | RTL line and branch coverage, top-level tests | 90% | 99.4% of lines, 99.3% of branches, 34 of 34 cover points of the test plan reached | `make coverage` |
 | Proofs at reduced sizes | pass | 12 of 12 tasks: scheduler wait bound and free list unbounded, buffer cells and counts bounded at depth 13 to 19, duplicate discard exactly-once bounded at depth 20 | `make formal` |
@@ -174,25 +176,22 @@ other problem it finds, or a pass, fails `make test`
   of their final RTL:
   - Both ingress ports and both egress ports passed on the RTL before the
     lossless wait flag, the lossless write promotion and the early word 1
-    read, and were not laid out again.
-  - `kf_eof_pipe`, on a die of 1,250 um and on the RTL before the lossless
-    wait flag, routes with no violation and misses hold at the fast corner
-    by less than 1 ps on one flop fed by another over a bare wire, after
-    extraction took more than the 0.2 ns margin that the hold repair had
-    left. A margin of 0.3 ns from clock tree synthesis on failed to
-    legalize its hold buffers. `syn/config.mk` now gives it the 0.3 ns
-    margin only in the repair after global route, which no run has used.
-  - `kf_buf_mgr` at five ports has not got through global route. Two runs
-    on the RTL with the interleaved banks, before the lossless read
-    put-off, had worst setup slacks of +0.04 ns and -0.04 ns at the slow
-    corner after clock tree synthesis. In global route both overflowed in
-    the gcells around the bank macros and in the logic between them, and
-    went on into the router's extra iterations against overflow, the first
-    for more than 110 minutes. The second run had 200 um channels between
-    the macro rows instead of 80 um and overflowed as much. Neither run had
-    ended when this tree was committed (`doc/layout.rst`, Buffer manager).
-    Its last full-size run,
-    on older RTL, failed global route with 135,867 overflows.
+    read, and were not laid out again. The egress ports have since changed
+    again (flushed releases).
+  - `kf_eof_pipe` on its final RTL (b7edc12, die of 1,250 um) routes with 0
+    DRC violations and 0 unrouted nets and meets hold (+0.120 ns slow,
+    +0.017 ns fast), but misses setup at the slow corner by 0.507 ns on 53
+    endpoints, from input `i_desc` into the park entries of the merge. It
+    now has 46,591 cells, past the 40,000 of one flow run.
+  - `kf_buf_mgr` at five ports has not got through global route in three
+    runs. The third, from b7edc12 with a placement density of 0.40 (its
+    macro placement kept at 0.65), still overflowed, with 10,469 to 19,827
+    overflowing gcells listed in its congestion reports after 5 to 25 extra
+    iterations, and had not ended when this tree was committed. A run to
+    global route alone on a die of 5,000 um instead of 4,200 um, with 10
+    extra iterations, ended with 229 overflows, the first figure near
+    routable. None of these is on the RTL with the flushed releases
+    (`doc/layout.rst`, Buffer manager).
 
   `kf_admit`, `kf_ddt` and `kf_buf_mgr` are laid out at a reduced size
   (five ports, eight stash entries, five ports), as the requirements allow
@@ -273,7 +272,7 @@ other problem it finds, or a pass, fails `make test`
   - the note does not say whether the early word 1 read of a 60- to
     64-byte frame, which is also its last word, waits for room in the
     release FIFO, and either answer can leave a gap or lose a release
-    behind eight waiting releases.
+    behind twelve waiting releases.
   None of these is fixed. Tests aimed at each
   (`test_continuity.py::test_full_rate_writes_last_grant`,
   `test_strip_start_every_cycle` and `test_early_word_release_wait`) pass,
@@ -287,32 +286,28 @@ other problem it finds, or a pass, fails `make test`
   the testbench's gap check, which counts only cycles in which the MAC
   asks for a beat, does not report it. The test is listed as a known
   failure of kind `continuity`. No gap that a MAC sees has been found.
-- An egress port with `TX_EN` clear can leave frames untaken while its
-  releases wait for the free engine, up to 47 cycles after their last byte
-  in within eight flushed frames in `test_early_word_release_wait`, and
-  frames still queued when `TX_EN` is set again are sent instead of flushed.
-  The specification gives no bound on how long a flush takes, so which of
-  them is flushed is not fixed at the ports
-  (`test_continuity.py::test_early_word_release_wait` accepts either).
-- A flush of many frames at once holds back the egress port that sends
-  beside it and the port that sends again after it. In
-  `test_flush.py::test_send_beside_flush` ports 1 to 8 flush eighty
-  1,518-byte frames together while port 0 sends forty 60-, 64- or
-  100-byte frames from interlink 9 at 1 Gb/s. From port 0's 14th frame on,
-  `tvalid` falls inside frames for up to 283 cycles, 992 to 1,455 cycles in
-  all per run, and the MAC underruns. A gap that the MAC sees is never a
-  known failure, so this test fails `make test`. In
-  `test_flush.py::test_enable_after_flush` port 0 sets `TX_EN` again 40 to
-  315 cycles after ports 0 to 8 began flushing 72 long frames together, and
-  a GOOSE frame that ends 0 to 3 cycles after the write leaves the idle port
-  50 to 338 cycles after its last byte in, in 11 of 12 rounds, against the
-  40 of target 4 (known failure of kind `latency`). The random rounds of
-  `test_flush.py::test_enable_random`, with two to five edge ports flushing
-  their copies of multicast bursts together and one of them sending again
-  20 to 320 cycles later, find the same in 7, 1 and 3 of 24 rounds on seeds
-  1 to 3, at worst 71, 43 and 54 cycles (known failure of kind `latency`).
-  Like `test_early_word_release_wait`, these tests accept either outcome
-  for a frame still queued when its port sends again.
+- A frame whose last byte opens a new cell asks for that cell only with
+  that byte, and the cells of ten such frames are granted one a cycle, so
+  the last frame's final word is written about 14 cycles after its last
+  beat. Ten 129- or 257-byte GOOSE frames ending together at the full AXI
+  rate, with eight busy ports picking in the same cycles, leave the idle
+  ports up to 44 cycles after their last byte in, against the 40 of target
+  4 (`test_open_cell.py`, 11 runs listed as known failures of kind
+  `latency`). The open-cell runs of the collision tests use three of the
+  nine sources to keep the suite's run time. Asking for the cell ahead of
+  need was tried and its design review found a lossless drop within the
+  burst budget, so it is not in this tree.
+- The design review of the flushed releases (`doc/design_review.rst`,
+  Flushed releases) gave three faults, all fixed in the RTL and the note.
+  The bound of the first, a port re-enabled while the metadata read of a
+  frame it flushed waits, is derived by hand and not measured. The second,
+  a full-rate MAC beside long flushes, is checked only at the buffer
+  manager (`tb_buf`, `sent_backlog_beside_flushes`), which does not drive
+  the ports' link reads. Their top-level tests are not written.
+- The testbench applies a `PORT_CTRL` write that lands while an ingress
+  frame of the same port is arriving only after that frame, `TX_EN`
+  included, so the random flush rounds never set `TX_EN` on a port that is
+  sending.
 - The load of the `test_load_span.py` tests is counted from the beats logged
   at the ports, and an egress frame with a gap inside counts at its worst, so
   the true load is at most the figure given.
