@@ -405,7 +405,7 @@ module kf_egr_read
     // Take the next frame only near the end of the one being sent, so that a
     // lossless frame arriving meanwhile is not left behind a best-effort pick.
     // A disabled port sends nothing, and its flushes need no window, only room
-    // for their releases, so a flushed frame never waits in the pending slot.
+    // for their releases, so a flushed frame never waits for its release.
     ready_nxt = (pend_state_nxt == PEND_IDLE)
         && (i_cfg.port[PORT].tx_en ? i_window_open : i_flush_room);
   end
